@@ -1,0 +1,127 @@
+# =============================================================================
+# Makefile
+# Lint, elaboration, tests and sign-off runs
+# =============================================================================
+
+SHELL      := /bin/bash
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+PYTHON     ?= python3
+JOBS       ?= $(shell nproc)
+BUILD      ?= build
+SEED       ?= 1
+
+RTL_F      := rtl/cgn_top.f
+VLT        := lint/verilator.vlt
+TOPS       := cgn_top cgn_top_pnr
+
+VFLAGS     := --timing -Wall -Wno-fatal --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique
+VRUN       := +verilator+rand+reset+2
+
+UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
+
+# Top-level tests, each run on the small build and, where marked, on the default build
+TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random
+TOP_TESTS_DEFAULT ?= smoke slot_swap perf
+
+# Tests that fail today and are listed under known issues in the README; they run but do not fail the target
+KNOWN_FAIL ?=
+
+.PHONY: all lint elab test unit top numpy coverage formal mutants synth pnr clean
+
+all: lint elab test
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint:
+	@set -e; for top in $(TOPS); do \
+	  echo "== verilator -Wall $$top"; \
+	  $(VERILATOR) --lint-only -Wall $(VLT) -f $(RTL_F) --top-module $$top; \
+	  echo "== slang $$top"; \
+	  $(SLANG) -q -f $(RTL_F) --top $$top; \
+	done
+	@echo "lint: clean"
+
+# -----------------------------------------------------------------------------
+# Elaboration check
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(BUILD)/elab
+	@set -e; for top in $(TOPS); do \
+	  echo "== yosys $$top"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$top.log -p "read_slang -D SYNTHESIS -f $(RTL_F) --top $$top; \
+	    hierarchy -top $$top; proc; flatten; opt_clean; check -assert; \
+	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null 2>&1 \
+	    || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
+	done
+	@echo "elab: clean"
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+test: unit top numpy
+	@$(PYTHON) dv/summary.py $(BUILD)/results $(KNOWN_FAIL)
+
+$(BUILD)/unit/%/Vtb_cgn_%: dv/unit/%/files.f $(shell find rtl dv/unit -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp')
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) $(VLT) -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.cpp) \
+	  --top-module tb_cgn_$* -Mdir $(dir $@) > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }
+
+unit: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u))
+	@mkdir -p $(BUILD)/results
+	@for u in $(UNIT_TESTS); do \
+	  $(BUILD)/unit/$$u/Vtb_cgn_$$u $(VRUN) +verilator+seed+$(SEED) > $(BUILD)/results/unit_$$u.log 2>&1; \
+	  echo $$? > $(BUILD)/results/unit_$$u.rc; \
+	  echo "unit $$u: $$(tail -1 $(BUILD)/results/unit_$$u.log)"; \
+	done
+
+TB_SRC := $(shell find rtl dv/tb dv/model -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' 2>/dev/null)
+
+$(BUILD)/top_small/Vtb_top: $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) $(VLT) +define+CGN_TB_CFG=cgn_pkg::CgnPnrCfg -f $(RTL_F) -f dv/tb/files.f \
+	  $(wildcard dv/model/cgn_*.cpp) -CFLAGS -O2 --top-module tb_top -Mdir $(dir $@) \
+	  > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }
+
+$(BUILD)/top_default/Vtb_top: $(TB_SRC)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) $(VLT) -f $(RTL_F) -f dv/tb/files.f \
+	  $(wildcard dv/model/cgn_*.cpp) -CFLAGS -O2 --top-module tb_top -Mdir $(dir $@) \
+	  > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }
+
+top: $(BUILD)/top_small/Vtb_top $(BUILD)/top_default/Vtb_top
+	@mkdir -p $(BUILD)/results $(BUILD)/dump
+	@for t in $(TOP_TESTS_SMALL); do \
+	  $(BUILD)/top_small/Vtb_top $(VRUN) +verilator+seed+$(SEED) +seed=$(SEED) +test=$$t +dump=$(BUILD)/dump/small_$$t \
+	    > $(BUILD)/results/small_$$t.log 2>&1; \
+	  echo $$? > $(BUILD)/results/small_$$t.rc; \
+	  echo "top small $$t: $$(tail -1 $(BUILD)/results/small_$$t.log)"; \
+	done
+	@for t in $(TOP_TESTS_DEFAULT); do \
+	  $(BUILD)/top_default/Vtb_top $(VRUN) +verilator+seed+$(SEED) +seed=$(SEED) +test=$$t +dump=$(BUILD)/dump/default_$$t \
+	    > $(BUILD)/results/default_$$t.log 2>&1; \
+	  echo $$? > $(BUILD)/results/default_$$t.rc; \
+	  echo "top default $$t: $$(tail -1 $(BUILD)/results/default_$$t.log)"; \
+	done
+	@grep -h "^TARGET" $(BUILD)/results/*.log || true
+
+numpy:
+	@mkdir -p $(BUILD)/results
+	@$(PYTHON) dv/py/check_conv.py $(BUILD)/dump > $(BUILD)/results/numpy_conv.log 2>&1; \
+	  echo $$? > $(BUILD)/results/numpy_conv.rc; echo "numpy conv: $$(tail -1 $(BUILD)/results/numpy_conv.log)"
+	@$(PYTHON) dv/py/beam_check.py $(BUILD)/dump > $(BUILD)/results/numpy_beam.log 2>&1; \
+	  echo $$? > $(BUILD)/results/numpy_beam.rc; echo "numpy beam: $$(tail -1 $(BUILD)/results/numpy_beam.log)"
+
+# -----------------------------------------------------------------------------
+# Sign-off runs outside the per-landing CI
+# -----------------------------------------------------------------------------
+formal:
+	@set -e; for f in $(wildcard formal/*/*.sby); do \
+	  echo "== sby $$f"; \
+	  sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f; \
+	done
+
+clean:
+	rm -rf $(BUILD)

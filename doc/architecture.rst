@@ -1,0 +1,171 @@
+==================================
+Caragana-NPU Architecture
+==================================
+
+1 Design
+========
+
+Caragana-NPU is the basecalling block of a sequencer SoC. It turns chunks of 16-bit pore signal into bases,
+qualities and move tables, for 1,536 channels sampled at 5 kHz. The host cuts the signal into overlapping chunks of up
+to 5,120 samples and posts them on a ring in DRAM. For each chunk the block reads the samples, normalizes them to
+INT8, runs a temporal convolution network of up to 32 layers on a 64 by 64 INT8 systolic array, and decodes the
+network's five-class output with a CTC prefix beam search in one of two decoder lanes. It writes the result area and
+a completion entry, in ring order, and raises an interrupt.
+
+The block has one 400 MHz clock and one active-low asynchronous reset. It has an AXI4 master of 256 bits for all DRAM
+traffic, an AXI4-Lite slave for its registers, and a level interrupt.
+
+The units and the main paths between them are shown below.
+
+.. code-block:: text
+
+   AXI4-Lite --> cgn_regs <--> cgn_mtab (slots, load, CRC)          cgn_dma <--> AXI4 master
+                    |              |                                  ^  descriptors, samples, weights,
+                 cgn_cmd ------> cgn_sig ----> cgn_spad <---------+   |  parameters, images, results,
+            (rings, ROB, lanes)  (median, MAD,   (16 banks,       |   |  completions
+                                  scaling)        window reader)  |
+                                                     |            |
+                 cgn_seq -- tiles --> cgn_dma -- rows --> cgn_mxu --> cgn_vpu (requant, activation,
+                 (layer loops,        (tile buffer)      (64 x 64)     residual, depthwise)
+                  hazards)                                               |         |
+                                                                cgn_spad <-+         +--> logits
+                                                                                             |
+                                lane 0, 1:  cgn_beam (log-softmax, beam queue) --> cgn_trace --> results
+
+2 Units
+=======
+
+The units and their main storage are listed in the following table. Sizes are for the default configuration.
+
+==========  ==============================================================  ===================================
+Unit        Function                                                        Main storage
+==========  ==============================================================  ===================================
+cgn_regs    Register file, counters, events, interrupt, shadow registers    Flops
+cgn_cmd     Ring fetch, dispatch checks, context table, reorder buffer,     16-entry context table and ROB
+            completion writes, lane bank scheduler
+cgn_mtab    Four slots, slot commands, model load, CRC-32 verify,           Program RAM 4 x 32 x 256 bits,
+            program checks, reference counts                                quality tables 4 x 256 x 8 bits
+cgn_dma     AXI4 read and write engines, 4 KiB splitting, per-client IDs,   Weight tile buffer 2 x 4 KiB
+            weight tile prefetch, error attribution
+cgn_sig     Sample fill, exact median and MAD by radix histograms,          Histograms in flops
+            reciprocal, scaling to INT8
+cgn_spad    1 MiB scratchpad, skewed banks, arbitration, window reader      16 banks of 1,024 x 512 bits
+cgn_seq     Layer program walk, time blocks, output and row groups,         Program state, progress counters
+            hazards, parameter prefetch, depthwise overlap
+cgn_mxu     64 x 64 weight-stationary array with shadow weights,            Accumulator RAM 512 x 64 x 32 bits
+            accumulator passes
+cgn_vpu     Post-processing (bias, requantization, activation, residual),   Two parameter buffers, depthwise
+            depthwise engine, logits                                        window
+cgn_beam    Log-softmax, candidate generation with fold, sorted queue       Two logit banks per lane
+            (one per lane)
+cgn_trace   Back-pointers, traceback, qualities, moves, result writes       Two 32 KiB back-pointer banks per
+            (one per lane)                                                  lane
+==========  ==============================================================  ===================================
+
+Shared definitions live in two packages. cgn_pkg holds the configuration struct, the DRAM formats, the layer record,
+the chunk context and the channel structs between units. cgn_axi_pkg holds the AXI4 and AXI4-Lite structs. RAMs,
+FIFOs and the reset synchronizer sit behind the wrappers cgn_ram_1p, cgn_ram_1r1w, cgn_fifo and cgn_reset_sync.
+
+3 Chunk Flow
+============
+
+cgn_cmd reads descriptors in bursts while the submission ring is not empty and the context table has room. It
+dispatches them in ring order. Dispatch gives a descriptor a context and reorder-buffer entry, checks its fields and
+its slot, takes a slot reference, and snapshots the active beam width, the MAD floor and the slot's input scale into
+the context. The chunk then owns a raw sample area of the staging area, and cgn_sig issues its sample read at once.
+A chunk that fails a check skips the data path and waits in the reorder buffer for its turn.
+
+cgn_sig normalizes chunks one at a time in dispatch order. It finds the exact lower median and the MAD with two
+radix-histogram passes each, on the high byte and then on the low byte within the selected bin. The bin that holds
+the wanted rank is found by a two-level prefix sum over 16 groups of 16 bins. The reciprocal of the MAD comes from an
+iterative shift-subtract unit. The INT8 input is written into the staging area's INT8 part once the running chunk's
+first layer has read its own input, so normalization of chunk N + 1 overlaps the network of chunk N.
+
+cgn_seq runs one chunk at a time, layer by layer. Before the final layer it asks cgn_cmd for a logit bank of a lane,
+which gives a free bank of an idle lane first. The lane decodes the chunk while its trace unit traces back the
+previous chunk from the other bank. Lanes finish out of order, so completions pass through the reorder buffer. A
+completion is written after every result write of its chunk has its response and while the completion ring has room,
+one at a time and in ring order. The slot reference is released at the completion write's response.
+
+4 Compute
+=========
+
+4.1 Passes and tiles
+--------------------
+
+A layer is mapped onto the array as tiles of 64 input rows by 64 output columns. The input rows of a tile are one tap
+of 64 channels, or, for inputs narrower than 64 channels at dilation 1, several adjacent taps packed together. A pass
+streams one tile over a time block of up to 512 output steps at one vector per cycle. Time blocks run outermost, then
+output groups, then row groups, so every output group of a block is complete before the next starts. A layer's output
+is split into near-equal time blocks, which keeps passes of short chunks long enough to hide weight loads.
+
+The first pass of an output group writes the accumulator, middle passes add to it, and the last pass sends the sums
+to post-processing. The shadow weights of the next tile load during the current pass, and the swap travels with the
+data wavefront, so passes run back to back. A pass starts only with its tile completely in the shadow.
+
+4.2 Scratchpad
+--------------
+
+Activations stay on chip for the whole chunk. Feature maps are stored time-major, in whole 64-byte words per step for
+64 channels or more and packed for fewer. The host's compiler places every region in the layer program. The bank of a
+word is a skewed function of its address, so two streams with the same word stride do not collide in every cycle.
+Bank arbitration gives the window reader priority, then the post-processing write, the residual read, the depthwise
+engine and cgn_sig, and every stream has an elastic buffer, so a conflict costs a cycle and never data. The window
+reader returns zeros outside the chunk, which forms the halos at both edges.
+
+4.3 Depthwise and pointwise blocks
+----------------------------------
+
+A DWPW layer is a depthwise convolution on cgn_vpu followed by a pointwise convolution on the array. The depthwise
+engine writes one half of a double-buffered depthwise region while the pointwise passes of the previous time block
+read the other half. The depthwise of the next layer starts while the current layer's last block still runs, because
+without this overlap each DWPW layer would leave the array idle for about 6,600 cycles.
+
+4.4 Post-processing
+-------------------
+
+Post-processing takes 64 INT32 sums per cycle. It adds the bias, multiplies by the 16-bit multiplier, shifts with
+rounding half away from zero and saturates to INT8, then applies ReLU or the activation table and adds the residual.
+The final layer instead saturates to 16-bit Q5.10 logits and writes them to the lane's logit bank.
+
+5 Decoder Lanes
+===============
+
+Each lane computes log-probabilities in Q5.10 and runs a prefix beam search of run-time width 1 to 32. For each
+survivor in rank order it generates five candidates. Two candidates of one frame can share a prefix only when one
+survivor is another extended by one base, so this case is found when survivors form and folded into one candidate in
+the generator, ahead of the queue. The queue then takes one candidate per cycle and inserts it in score order with
+one compare against every entry and a shift. It merges a candidate whose hash matches an entry, which after the fold
+happens only on a hash collision, and stalls for it. One word of back-pointers is written per frame. After the last
+frame the trace unit walks the back-pointers from the best survivor, one step per cycle, and writes the bases,
+qualities and move table.
+
+6 Model Slots
+=============
+
+Four slots hold a layer program, weight image address, input scale and quality table each. A slot is EMPTY, LOADING,
+VALID or RETIRING. Slot commands are accepted at any time. LOAD reads the model image, VERIFY checks two CRC-32 values
+and the program, ACTIVATE makes the slot VALID and RETIRE waits for the slot's references to drain. A VALID or
+RETIRING slot is never written, so every chunk sees one unchanging slot. Model loads have the lowest read priority
+and at most four bursts outstanding, so chunks on other slots keep their throughput.
+
+7 Budgets
+=========
+
+The cycle budget of one 5,120-sample chunk of the reference network (1,024 frames, 512-step blocks) is given in the
+following table. The real-time rate is 1.536 M frames per second, or 260 cycles per frame at 400 MHz.
+
+=================================================  ===========================  ============
+Layer                                              Row groups x output groups   Array cycles
+=================================================  ===========================  ============
+Stem, 1 to 16 channels, kernel 5 (taps packed)     1 x 1, 10 blocks             5,120
+Stem, 16 to 64 channels, kernel 5 (4 + 1 taps)     2 x 1, 10 blocks             10,240
+Kernel 15, stride 5, 64 to 256 channels            15 x 4, 2 blocks             61,440
+Eight DWPW blocks, 256 to 256 channels             4 x 4, 2 blocks each         131,072
+Head, 256 to 5 channels                            4 x 1, 2 blocks              4,096
+=================================================  ===========================  ============
+
+The array is busy for about 212,000 cycles per chunk. With a chunk overlap equal to the receptive field (583
+samples), a chunk gives 908 new frames, about 240 cycles per new frame against 260. The depthwise engine needs 16
+cycles per frame and layer, as many as the array, so bank conflicts in its streams are the first place that
+throughput is lost. A lane at width 32 needs at most 168 cycles per frame, so two lanes have ample margin.

@@ -1,0 +1,569 @@
+=========================================
+Caragana-NPU Interface Specification
+=========================================
+
+1 Design
+========
+
+Caragana-NPU basecalls chunks of nanopore signal. The host posts one 32-byte descriptor per chunk on a submission
+ring in DRAM. The block fetches the chunk's 16-bit samples, normalizes them to INT8, runs the network of one model
+slot on its systolic array, decodes the network's output with a CTC prefix beam search in one of its decoder lanes,
+writes bases, qualities and a move table to the chunk's result area, and then writes a 32-byte completion entry on
+the completion ring. Completions are written in ring order.
+
+Everything that software and the interconnect can observe is specified here: ports, registers, DRAM formats, statuses,
+numeric rules and the outcome of requests that meet on one resource. The decoder lanes' numeric rules are given in the
+Caragana-NPU Decoder Lanes Specification, which is part of this specification.
+
+2 Ports and Parameters
+======================
+
+The block has one clock and one reset. Its ports are listed in the following table.
+
+=============  ==========  ====================================================================================
+Port           Direction   Description
+=============  ==========  ====================================================================================
+clk_i          in          Clock, 400 MHz
+rst_ni         in          Asynchronous reset, active low. Its release is synchronized inside the block.
+axi_req_o      out         AXI4 master request channels (AW, W, AR, B ready, R ready)
+axi_rsp_i      in          AXI4 master response channels (ready signals, B, R)
+reg_req_i      in          AXI4-Lite slave request channels
+reg_rsp_o      out         AXI4-Lite slave response channels
+irq_o          out         Level interrupt, OR of the enabled event flags
+=============  ==========  ====================================================================================
+
+The module parameters are given in the following table.
+
+=============  ==========================  =====================================================================
+Parameter      Default                     Description
+=============  ==========================  =====================================================================
+Cfg            ``CgnDefaultCfg``           Configuration struct ``cgn_cfg_t`` (section 3)
+axi_req_t      ``cgn_axi_req_t``           AXI4 request struct type
+axi_rsp_t      ``cgn_axi_rsp_t``           AXI4 response struct type
+reg_req_t      ``cgn_lite_req_t``          AXI4-Lite request struct type
+reg_rsp_t      ``cgn_lite_rsp_t``          AXI4-Lite response struct type
+=============  ==========================  =====================================================================
+
+The AXI4 master uses 40-bit addresses, 256-bit data, 4-bit IDs and INCR bursts of 32-byte beats. It has at most 16
+read and 8 write transactions outstanding, and no burst crosses a 4 KiB boundary. Read responses are accepted in any
+order across IDs and must be in order per ID. The IDs are given in the following table.
+
+=====  ===============================  ======  =====  ===============================
+ID     Traffic                          Kind    ID     Traffic
+=====  ===============================  ======  =====  ===============================
+0      Descriptors                      read    8      Result area, lane 0
+1      Samples                          read    9      Result area, lane 1
+2      Weight tiles                     read    10     Completions
+3      Layer parameters                 read
+4      Model load and verify            read
+=====  ===============================  ======  =====  ===============================
+
+Read priority is weights, parameters, samples, descriptors and model load, in that order. Model load and verify have
+at most four bursts outstanding. Completion writes go ahead of result writes, and the two lanes' result writes take
+turns.
+
+3 Configuration
+===============
+
+One parameter of type ``cgn_cfg_t`` sizes the block. Its fields are given in the following table with the default
+and the place-and-route values. Every field is reported in the configuration registers.
+
+==========  ===========  ===============  ============================================================
+Field       Default      Place-and-route  Meaning
+==========  ===========  ===============  ============================================================
+ArrayDim    64           16               Array rows and columns (A), scratchpad word bytes
+SpadBytes   1,048,576    65,536           Scratchpad bytes
+SpadBanks   16           16               Scratchpad banks
+AccDepth    512          512              Accumulator rows, the longest time block
+NumSlots    4            4                Model slots
+MaxLayers   32           32               Layers per program
+NumLanes    2            2                Decoder lanes
+MaxBeam     32           32               Largest beam width
+MaxSamples  5,120        5,120            Largest chunk in samples
+MaxFrames   1,024        1,024            Largest chunk in output frames
+RobDepth    16           16               Chunks in flight (context table and reorder buffer)
+RawAreas    16           2                Raw sample areas in the staging area
+==========  ===========  ===============  ============================================================
+
+4 Registers
+===========
+
+4.1 Access rules
+----------------
+
+Registers are 32 bits wide at 4-byte aligned offsets. An access must use all four byte strobes. The outcomes of other
+accesses are given in the following table.
+
+==========================================  ====================================================
+Access                                      Outcome
+==========================================  ====================================================
+Unmapped offset                             SLVERR, read data 0
+Write to a read-only register               SLVERR, no effect
+Read of a write-only register               OKAY, data 0
+Write with WSTRB other than 0xF             SLVERR, no effect
+Write of an illegal value (noted per field) SLVERR, no effect
+==========================================  ====================================================
+
+A read and a write that arrive in the same cycle are served write first, so the read returns the value after the
+write.
+
+4.2 Register map
+----------------
+
+The registers are listed in the following table. Reset values are given in parentheses.
+
+======  ==================  =====  ==========================================================================
+Offset  Name                Acc    Fields
+======  ==================  =====  ==========================================================================
+0x000   ID                  RO     0x43474E01
+0x004   CFG_ARRAY           RO     [7:0] ArrayDim, [15:8] SpadBanks, [23:16] NumSlots, [31:24] NumLanes
+0x008   CFG_SPAD            RO     SpadBytes
+0x00C   CFG_LIMITS          RO     [7:0] MaxBeam, [15:8] MaxLayers, [23:16] RobDepth, [31:24] RawAreas
+0x010   CFG_CHUNK           RO     [15:0] MaxSamples, [31:16] MaxFrames
+0x014   CTRL                RW     [0] ENABLE (0)
+0x018   STATUS              RO     [0] IDLE, [1] HALTED, [2] LOAD_BUSY
+0x01C   CQ_ERR_INDEX        RO     [15:0] ring index of the failed completion write (0)
+0x020   EVENTS              W1C    [5:0] event flags (0), section 4.4
+0x024   EVENT_EN            RW     [5:0] event enables (0)
+0x028   COUNTER_CLEAR       WO     Bit i clears counter i
+0x030   SQ_BASE_LO          RW     [31:5] submission ring address bits 31:5 (0). SLVERR while ENABLE.
+0x034   SQ_BASE_HI          RW     [7:0] submission ring address bits 39:32 (0). SLVERR while ENABLE.
+0x038   SQ_SIZE             RW     [15:0] entries, 2 to 32,768 (0). SLVERR while ENABLE or out of range.
+0x03C   SQ_TAIL             RW     [15:0] producer index, the doorbell (0). SLVERR if >= SQ_SIZE.
+0x040   SQ_HEAD             RO     [15:0] next entry to dispatch (0)
+0x050   CQ_BASE_LO          RW     [31:5] completion ring address bits 31:5 (0). SLVERR while ENABLE.
+0x054   CQ_BASE_HI          RW     [7:0] completion ring address bits 39:32 (0). SLVERR while ENABLE.
+0x058   CQ_SIZE             RW     [15:0] entries, 2 to 32,768 (0). SLVERR while ENABLE or out of range.
+0x05C   CQ_HEAD             RW     [15:0] consumer index (0). SLVERR if >= CQ_SIZE.
+0x060   CQ_TAIL             RO     [15:0] next entry the block writes (0)
+0x070   SLOT_CMD            WO     [2:0] command, [15:8] slot (section 7)
+0x074   SLOT_CMD_RESULT     RO     [1:0] result of the last command (0), [31] command pending (0)
+0x078   SLOT_MODEL_LO       RW     [31:5] model image address bits 31:5 (0)
+0x07C   SLOT_MODEL_HI       RW     [7:0] model image address bits 39:32 (0)
+0x080   SLOT_STATUS0..3     RO     At 0x080 + 4s: [1:0] state, [2] verified, [6:4] load result, [12:8] references
+0x0A0   BEAM_WIDTH          RW     [5:0] staged beam width, 1 to MaxBeam (8)
+0x0A4   MAD_FLOOR           RW     [15:0] staged MAD floor, 1 to 65,535 (1)
+0x0A8   COMMIT              WO     [0] writing 1 makes the staged values active
+0x0AC   BEAM_WIDTH_ACTIVE   RO     [5:0] active beam width (8)
+0x0B0   MAD_FLOOR_ACTIVE    RO     [15:0] active MAD floor (1)
+0x100   Counters            RO     Counter i at 0x100 + 4i, section 4.5
+======  ==================  =====  ==========================================================================
+
+Unused bits read as zero and are ignored on writes. Writing SQ_SIZE resets SQ_HEAD and SQ_TAIL to zero. Writing
+CQ_SIZE resets CQ_HEAD and CQ_TAIL to zero and the phase to 1.
+
+4.3 Control and status
+----------------------
+
+CTRL.ENABLE lets the command unit fetch and dispatch descriptors. Clearing it stops fetch and dispatch, while chunks
+already dispatched still complete. STATUS.IDLE is set when no chunk is in flight, no AXI transaction is outstanding
+and no model load or verify runs. Software that wants a clean point clears ENABLE and waits for IDLE.
+
+STATUS.HALTED is set when a completion write receives an error response. CQ_ERR_INDEX then holds its ring index and
+the FATAL event is raised. While halted, the block fetches, dispatches and writes no completions. Chunks already
+dispatched run to their end and wait. A write of CTRL with ENABLE going from 0 to 1 clears HALTED and retries the same
+completion at the same index, so no completion is lost or written twice.
+
+4.4 Events and interrupt
+------------------------
+
+The event flags are given in the following table. A flag is set by its event and cleared by writing 1 to it. irq_o is
+high while any flag is set whose enable bit is set.
+
+=====  ==============  =================================================================
+Bit    Name            Set when
+=====  ==============  =================================================================
+0      COMPLETION      A completion entry has been written
+1      ERROR           A completion entry with a status other than OK has been written
+2      FATAL           A completion write received an error response
+3      SLOT_DONE       A LOAD or VERIFY has ended, whatever its result
+4      SLOT_REFUSED    A slot command was refused
+5      SLOT_EMPTY      A RETIRE or ERASE has brought a slot to EMPTY
+=====  ==============  =================================================================
+
+An event in the same cycle as a write of 1 to its flag leaves the flag set.
+
+4.5 Counters
+------------
+
+The counters are 32 bits wide and wrap. They are listed in the following table. COUNTER_CLEAR bit i clears counter i.
+An increment in the same cycle as a clear of the same counter is kept, so the counter then holds the increment.
+
+=====  ================  =======================================================================
+Index  Name              Counts
+=====  ================  =======================================================================
+0      CPL_OK            Completions with status OK
+1      CPL_SLOT          Completions with status SLOT
+2      CPL_PARAM         Completions with status PARAM
+3      CPL_BUS           Completions with status BUS
+4      CPL_DESC          Completions with status DESC
+5      CMD_REFUSED       Slot commands refused
+6      SATURATIONS       Sum of the completions' saturation counts
+7      FLOOR_HITS        Completions whose chunk hit the MAD floor
+8      CYCLES            Clock cycles
+9      STRIDED_CYCLES    Cycles while a layer of stride above 1 runs on the array
+10     STRIDED_BUSY      Of those, cycles in which a vector entered the array
+11     PW_CYCLES         Cycles while a pointwise layer (kernel 1, or the pointwise half of DWPW) runs
+12     PW_BUSY           Of those, cycles in which a vector entered the array
+13     DW_WAIT           Cycles in which a pointwise pass waits for depthwise output
+=====  ================  =======================================================================
+
+5 Rings
+=======
+
+5.1 Submission ring
+-------------------
+
+Entry i of the submission ring is the descriptor at SQ_BASE + 32i. The ring is empty when SQ_HEAD equals SQ_TAIL.
+Software writes descriptors and then advances SQ_TAIL. The block reads descriptors in bursts while ENABLE is set, the
+block is not halted and the context table has room, and advances SQ_HEAD as it dispatches each one. A descriptor
+below SQ_HEAD already holds its slot reference or has its failing status, so software may reuse its ring entry.
+
+The descriptor format is given in the following table. Multi-byte fields are little-endian.
+
+=======  ======  ==================================================================
+Bytes    Field   Description
+=======  ======  ==================================================================
+0-3      tag     Returned in the completion
+4-5      count   Number of samples, 1 to MaxSamples
+6        slot    Model slot
+7        flags   Reserved, must be zero
+8-15     sample  Sample address, 32-byte aligned, bits 63:40 zero
+16-23    result  Result area address, 32-byte aligned, bits 63:40 zero
+24-31    —       Reserved, must be zero
+=======  ======  ==================================================================
+
+Samples are unsigned 16-bit little-endian values, count of them at the sample address.
+
+5.2 Completion ring
+-------------------
+
+Entry i of the completion ring is at CQ_BASE + 32i. The block writes the entry at CQ_TAIL and then advances CQ_TAIL.
+It writes only while the ring has room, that is while (CQ_TAIL + 1) mod CQ_SIZE differs from CQ_HEAD. The phase bit
+is 1 on the first pass after CQ_SIZE is written and toggles each time CQ_TAIL wraps to zero, so software can tell a
+new entry from an old one. The completion format is given in the following table.
+
+=======  ============  ==================================================================
+Bytes    Field         Description
+=======  ============  ==================================================================
+0-3      tag           The descriptor's tag
+4        status        0 OK, 1 SLOT, 2 PARAM, 3 BUS, 4 DESC
+5        flags         [0] phase, [1] the MAD floor was used
+6-7      bases         Bases written to the result area
+8-9      frames        Output frames of the network
+10-11    saturations   Samples clamped by normalization
+12       slot          The descriptor's slot byte
+13-15    —             Zero
+16-17    median        Lower median of the samples
+18-19    mad           Median absolute deviation of the samples
+20-31    —             Zero
+=======  ============  ==================================================================
+
+A completion with status SLOT or PARAM carries tag, status, flags and slot, and zero elsewhere. A DESC completion
+carries only the status and the phase. A BUS completion carries tag, status, flags, slot, median, MAD and saturations
+when the samples were read, and zero bases and frames.
+
+6 Chunks
+========
+
+6.1 Dispatch checks
+-------------------
+
+Each descriptor is checked at dispatch, in ring order, as in the following table. The first failing check decides
+the status. A chunk that fails a check takes no slot reference, reads no samples and waits in the reorder buffer for
+its turn in ring order.
+
+=====  =========================================================================================  ======
+Order  Check                                                                                      Status
+=====  =========================================================================================  ======
+1      Reserved bytes or flags not zero, count 0 or above MaxSamples, an address not 32-byte        PARAM
+       aligned or above 40 bits
+2      Slot at or above NumSlots, or the slot not VALID                                           SLOT
+3      Count above the slot's sample limit, min(MaxSamples, MaxFrames x product of the strides)   PARAM
+=====  =========================================================================================  ======
+
+A chunk that passes takes a reference on its slot and a snapshot of the active beam width and MAD floor and of the
+slot's input scale. Every later step of the chunk uses this snapshot, so a register or slot change affects only
+chunks dispatched after it.
+
+6.2 Errors
+----------
+
+The error outcomes are given in the following table.
+
+===============================================================  =============================================
+Case                                                             Outcome
+===============================================================  =============================================
+SLVERR or DECERR on a descriptor read                            A DESC completion takes that ring position
+SLVERR or DECERR on a chunk's sample, weight, parameter or       The chunk completes with status BUS. No result
+result traffic                                                   write is issued after the error. Other chunks
+                                                                 are not affected.
+SLVERR or DECERR on a completion write                           FATAL event, HALTED, CQ_ERR_INDEX latched
+                                                                 (section 4.3)
+SLVERR or DECERR during LOAD or VERIFY                           The slot stays in LOADING, unverified, with load
+                                                                 result BUS
+===============================================================  =============================================
+
+6.3 Result area
+---------------
+
+The result area of a chunk is 2,176 bytes, laid out as in the following table.
+
+========  =======  ===================================================================================
+Offset    Bytes    Contents
+========  =======  ===================================================================================
+0         1,024    Bases in order, ASCII A, C, G or T
+1,024     1,024    One quality byte per base, the slot's quality table entry
+2,048     128      Move table. Bit f (byte f / 8, bit f mod 8) is set if frame f emitted a base.
+========  =======  ===================================================================================
+
+The block writes the bases and the qualities each rounded up to whole 32-byte beats, with zero pad bytes, and the
+move table rounded up to whole beats, with zero bits from frame ``frames`` on. Bytes beyond these beats are not
+written. Nothing is written for a chunk whose status is not OK.
+
+7 Model Slots
+=============
+
+7.1 Commands
+------------
+
+A write of SLOT_CMD issues a command. The model image address for LOAD is taken from SLOT_MODEL. The commands and
+the slot states they are accepted in are given in the following table.
+
+=====  =========  ===============================  ====================================================================
+Code   Command    Accepted in                      Effect
+=====  =========  ===============================  ====================================================================
+1      LOAD       EMPTY                            LOADING. The model image is read into the slot.
+2      VERIFY     LOADING, last LOAD ended OK      Clears verified, checks CRCs and program. Sets verified on a pass.
+3      ACTIVATE   LOADING and verified             VALID within 8 cycles
+4      RETIRE     VALID                            RETIRING, then EMPTY when the references reach zero
+5      ERASE      any                              Aborts a LOAD or VERIFY after its reads return, then RETIRING
+                                                   while references remain, then EMPTY
+=====  =========  ===============================  ====================================================================
+
+The result of each command is given in SLOT_CMD_RESULT as in the following table. A refused command changes nothing,
+counts in CMD_REFUSED and raises SLOT_REFUSED.
+
+=====  ========  ===========================================================
+Code   Result    Meaning
+=====  ========  ===========================================================
+0      OK        Accepted
+1      REFUSED   The slot's state does not accept the command
+2      BUSY      A LOAD or VERIFY of any slot is running (LOAD, VERIFY only)
+3      RANGE     Slot number at or above NumSlots, or unknown command code
+=====  ========  ===========================================================
+
+One LOAD or VERIFY runs at a time. ACTIVATE, RETIRE and ERASE never wait for it. A slot in VALID or RETIRING is never
+written, so a chunk that holds a reference sees one unchanging slot. The load results reported in SLOT_STATUS are
+0 none, 1 running, 2 OK, 3 BUS, 4 CRC, 5 PROGRAM and 6 ABORTED. SLOT_DONE is raised when a LOAD or VERIFY ends. A
+failed LOAD or VERIFY leaves the slot in LOADING, unverified, and a VERIFY is refused until a LOAD has ended OK.
+
+7.2 Model image
+---------------
+
+LOAD reads 1,312 bytes at the SLOT_MODEL address. The image holds a 32-byte header at offset 0, layer records of 32
+bytes at offset 32 + 32L, and the 256-byte quality table at offset 1,056. The header is given in the following
+table.
+
+=======  ============  ====================================================================
+Bytes    Field         Description
+=======  ============  ====================================================================
+0-3      magic         0x314E4743 (ASCII "CGN1")
+4        layers        Number of layers, 1 to MaxLayers
+5        array_dim     Must equal ArrayDim
+6-7      input_scale   Unsigned, 8 fraction bits
+8-11     prog_crc      CRC-32 of the layer records (32 x layers bytes) followed by the quality table
+12-15    weight_crc    CRC-32 of the weight image
+16-19    weight_bytes  Size of the weight image, a multiple of 32
+20-23    —             Reserved
+24-31    weight_addr   Weight image address, 32-byte aligned, bits 63:40 zero
+=======  ============  ====================================================================
+
+CRC-32 is the reflected IEEE 802.3 CRC (polynomial 0xEDB88320, initial value and final XOR 0xFFFFFFFF) over bytes in
+address order.
+
+The layer record is one 256-bit word. Its fields are given in the following table, with bit 0 the least significant
+bit of byte 0.
+
+=========  ============  =========================================================================
+Bits       Field         Description
+=========  ============  =========================================================================
+1:0        op            0 CONV, 1 DWPW
+3:2        act           0 none, 1 ReLU, 2 activation table
+4          residual      Add the residual region
+8:5        kernel        1 to 15
+11:9       stride        1 to 6
+15:12      dilation      1 to 8
+23:16      pad           Left pad, at most (kernel - 1) x dilation
+32:24      cin           Input channels, 1 to 256
+41:33      cout          Output channels, 1 to 256
+45:42      dw_kernel     Depthwise kernel, 1 to 15 (DWPW)
+49:46      dw_dilation   Depthwise dilation, 1 to 8 (DWPW)
+57:50      dw_pad        Depthwise left pad (DWPW)
+77:58      in_base       Input region, scratchpad byte address (ignored for layer 0)
+97:78      out_base      Output region (ignored for the final layer)
+117:98     res_base      Residual region
+137:118    dw_base       Depthwise region (DWPW)
+169:138    param_off     Parameter block offset in the weight image
+201:170    tile_off      First tile offset in the weight image
+255:202    —             Reserved, zero
+=========  ============  =========================================================================
+
+7.3 Verify checks
+-----------------
+
+VERIFY passes when both CRCs match and the program obeys every rule below. Otherwise the load result is CRC (a CRC
+differs) or PROGRAM (a rule is broken).
+
+* The magic is correct, array_dim equals ArrayDim and layers is 1 to MaxLayers.
+* Every field is in the range of section 7.2, layer 0 has cin = 1, each later layer's cin equals the previous cout,
+  and the final layer has cout = 5.
+* A DWPW layer has kernel 1, stride 1, dilation 1 and pad 0 for its pointwise part, and dw_pad is at most
+  (dw_kernel - 1) x dw_dilation.
+* Residual is used only with cout of at least ArrayDim.
+* Region bases are multiples of ArrayDim, and every region, sized for MaxSamples samples, ends at or below the
+  staging area (section 8.1).
+
+The slot's sample limit, min(MaxSamples, MaxFrames x product of the strides), is computed by VERIFY.
+
+7.4 Weight image
+----------------
+
+Each layer has a parameter block of 8,448 bytes at weight_addr + param_off, laid out as in the following table.
+
+=======  ======  ====================================================================================
+Offset   Bytes   Contents
+=======  ======  ====================================================================================
+0        2,048   Per output channel c, 8 bytes at 8c: bias (int32), mult (uint16), shift (uint8, 0 to 63), zero
+2,048    256     Activation table, 256 int8 entries
+2,304    2,048   Per depthwise channel, 8 bytes in the same format (DWPW)
+4,352    4,096   Depthwise weights, 16 bytes per channel, weight j (int8) at byte j, byte 15 zero (DWPW)
+=======  ======  ====================================================================================
+
+The layer's weights follow at weight_addr + tile_off as tiles of A x A bytes (A = ArrayDim). Tiles are stored for
+each output group og (output channels og x A to og x A + A - 1) and, within it, for each row group rg, so tile
+og x n_rg + rg starts at tile_off + (og x n_rg + rg) x A x A. Byte r x A + c of a tile is the weight from row r of
+its row group to output channel og x A + c. Bytes for channels at or above cout and for unused rows are zero. The
+number of output groups is ceil(cout / A). The row groups depend on cin and the dilation as in the following table.
+
+=======================  ===================  ================================================================
+Input                    Row groups           Row r of row group g
+=======================  ===================  ================================================================
+cin >= A                 k x ceil(cin / A)    g = j x ceil(cin / A) + h: tap j, input channel h x A + r
+cin < A, dilation 1      ceil(k / P)          tap g x P + floor(r / cin), channel r mod cin, with P = floor(A / cin)
+cin < A, dilation > 1    k                    tap g, channel r
+=======================  ===================  ================================================================
+
+Rows beyond the taps of a row group, and channels at or above cin, hold zero weights.
+
+8 Data Path
+===========
+
+8.1 Scratchpad layout
+---------------------
+
+Feature maps stay in the scratchpad for the whole chunk. A map of C channels and T steps at base B is stored
+time-major. For C of ArrayDim or more, element (t, i) is at byte B + t x R + i with row bytes R = ceil(C / A) x A, and
+the pad bytes of each row are zero. For C below ArrayDim the map is packed and element (t, i) is at B + t x C + i.
+
+The staging area is placed at the top of the scratchpad. It holds RawAreas raw sample areas of 10,240 bytes from
+StagingBase = SpadBytes - 6,144 - RawAreas x 10,240, and the 6,144-byte INT8 input area at SpadBytes - 6,144. A
+dispatched chunk owns one raw area until its samples are normalized, so sample reads start at dispatch. The INT8
+input of the next chunk is written while the current chunk runs, once the current chunk's first layer has read its
+own input. Program regions never overlap the staging area.
+
+8.2 Layers
+----------
+
+The output of a layer with input length T_in, stride s, kernel k, dilation d and left pad P is
+
+   out[t][o] = sum over j < k and i < cin of W[j][i][o] x x[t x s + j x d - P][i]
+
+for 0 <= t < T_out = ceil(T_in / s), where x is zero outside 0 to T_in - 1. Sums are exact in 32 bits. Layer 0 reads
+the chunk's INT8 input (C = 1, T_in = count). The final layer's T_out is the chunk's frame count.
+
+A DWPW layer first applies the depthwise convolution
+
+   dacc[t][c] = sum over j < dw_kernel of w[c][j] x x[t + j x dw_dilation - dw_pad][c]
+
+with stride 1 and the same zero rule, requantizes it to INT8 with the depthwise parameters (section 8.3, without
+activation or residual), and then applies the pointwise layer of its record to that result.
+
+8.3 Requantization
+------------------
+
+Rounding half away from zero of p / 2^k is written rhaz(p, k). It is p for k = 0, (p + 2^(k-1)) >> k for p >= 0, and
+-((-p + 2^(k-1)) >> k) for p < 0. sat8 clamps to -128 to 127 and sat16 to -32,768 to 32,767.
+
+For each output (t, o), with bias b, multiplier m and shift sh of channel o, the block computes v = acc + b without
+overflow, p = v x m and q = rhaz(p, sh). A layer other than the final one produces y = sat8(q), then applies its
+activation (none, max(y, 0), or table[y + 128]), and with residual set gives sat8(y + r), where r is the INT8 value
+at the same step and channel of the residual region. The final layer produces the logit sat16(q), read as a signed
+Q5.10 value, and ignores activation and residual. Its five channels are blank, A, C, G and T.
+
+8.4 Normalization
+-----------------
+
+For a chunk of n samples x_0 to x_(n-1), the block computes the following values.
+
+* m, the lower median, is the element of rank floor((n - 1) / 2), counting from 0, of the sorted samples.
+* a_i = |x_i - m|, and the MAD is the element of rank floor((n - 1) / 2) of the sorted a_i.
+* d = max(MAD, MAD floor). The completion's floor flag is set when MAD is below the floor.
+* R = floor(2^24 / d) and S = floor(input_scale x R / 2^16).
+* y_i = sat8(rhaz((x_i - m) x S, 16)), and the saturation count is the number of samples changed by the clamp.
+
+The y_i form the chunk's INT8 input.
+
+9 Decoder Lanes
+===============
+
+Each lane decodes the final layer's logits with a CTC prefix beam search of the chunk's beam width and writes the
+result area. The rules are given in the Caragana-NPU Decoder Lanes Specification. A lane takes at most 5W + 8 cycles
+per frame at beam width W.
+
+10 Reset
+========
+
+rst_ni resets the whole block, which is one clock domain. A reset returns every unit to idle, erases every model
+slot, disables the rings, clears every register to its reset value, and drops every outstanding AXI transaction. It
+is also the reset of both AXI links, so the interconnect and the DRAM controller must be reset with the block. No
+port accepts a transfer while the block is in reset. The first AXI4-Lite access in the cycle after reset ends is
+served normally.
+
+11 Requests That Meet
+=====================
+
+Requests that reach one resource in the same cycle are resolved as in the following table.
+
+=========================================================  ==========================================================
+Requests                                                   Outcome
+=========================================================  ==========================================================
+Register read and write in the same cycle                  The write first, the read returns the new value
+Counter increment and clear of that counter                The counter holds the increment
+Event and its W1C clear                                    The flag stays set
+Dispatch and a slot command on the same slot               The command first, the dispatch sees the new state
+Dispatch and COMMIT                                        The dispatch uses the values active before the COMMIT
+Two slot commands                                          Impossible, the register port takes one write at a time
+Result writes of both lanes                                Alternate. The order between lanes is free.
+Completion write and result writes                         The completion write first
+Host write of SQ_TAIL and a fetch                          The fetch sees either value, both are correct
+=========================================================  ==========================================================
+
+12 Performance
+==============
+
+The targets are given in the following table, each with the test that measures it.
+
+==================================================================================  ==========  =====================
+Target                                                                              Limit       Measured by
+==================================================================================  ==========  =====================
+Array busy on strided and pointwise layers, four 1,024-frame chunks of the          >= 80 %     ``perf`` test
+reference network, 200-cycle DRAM latency
+Lane cycles per frame at beam width W                                               <= 5W + 8   Beam unit test
+Throughput of one slot while another slot loads and verifies                         >= 90 %     ``slot_swap`` test
+Cycles from an ACTIVATE write to the dispatch of a chunk posted after it            <= 2,000    ``slot_swap`` test
+==================================================================================  ==========  =====================
+
+Dispatch is the taking of the slot reference and the issue of the first sample read. The activation target is
+measured with the descriptor posted just after the ACTIVATE write while the array runs chunks of another slot and the
+context table has room.
