@@ -5,6 +5,9 @@
 
 package cgn_axi_pkg;
 
+  // Protocol constants are listed whole, so not every one is used by the RTL
+  /* verilator lint_off UNUSEDPARAM */
+
   // ---------------------------------------------------------------------------
   // AXI4 master, 256-bit data, 40-bit address
   // ---------------------------------------------------------------------------
@@ -119,5 +122,7 @@ package cgn_axi_pkg;
     cgn_lite_r_t r;
     logic        r_valid;
   } cgn_lite_rsp_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

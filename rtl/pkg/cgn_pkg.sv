@@ -5,6 +5,9 @@
 
 package cgn_pkg;
 
+  // Format constants are shared with software and the testbench, so not every one is used by the RTL
+  /* verilator lint_off UNUSEDPARAM */
+
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
@@ -140,8 +143,6 @@ package cgn_pkg;
     logic [15:0] samples;
     logic [31:0] tag;
   } cgn_desc_t;
-
-  localparam int unsigned DescFlagIrq = 0;
 
   typedef struct packed {
     logic [95:0] reserved_hi;
@@ -385,5 +386,7 @@ package cgn_pkg;
     EvtSlotEmpty  = 5,
     EvtCount      = 6
   } cgn_event_e;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
