@@ -74,7 +74,7 @@ unit: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u))
 	@for u in $(UNIT_TESTS); do \
 	  $(BUILD)/unit/$$u/Vtb_cgn_$$u $(VRUN) +verilator+seed+$(SEED) > $(BUILD)/results/unit_$$u.log 2>&1; \
 	  echo $$? > $(BUILD)/results/unit_$$u.rc; \
-	  echo "unit $$u: $$(tail -1 $(BUILD)/results/unit_$$u.log)"; \
+	  echo "unit $$u: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/unit_$$u.log | tail -1)"; \
 	done
 
 TB_SRC := $(shell find rtl dv/tb dv/model -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' 2>/dev/null)
@@ -97,13 +97,13 @@ top: $(BUILD)/top_small/Vtb_top $(BUILD)/top_default/Vtb_top
 	  $(BUILD)/top_small/Vtb_top $(VRUN) +verilator+seed+$(SEED) +seed=$(SEED) +test=$$t +dump=$(BUILD)/dump/small_$$t \
 	    > $(BUILD)/results/small_$$t.log 2>&1; \
 	  echo $$? > $(BUILD)/results/small_$$t.rc; \
-	  echo "top small $$t: $$(tail -1 $(BUILD)/results/small_$$t.log)"; \
+	  echo "top small $$t: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/small_$$t.log | tail -1)"; \
 	done
 	@for t in $(TOP_TESTS_DEFAULT); do \
 	  $(BUILD)/top_default/Vtb_top $(VRUN) +verilator+seed+$(SEED) +seed=$(SEED) +test=$$t +dump=$(BUILD)/dump/default_$$t \
 	    > $(BUILD)/results/default_$$t.log 2>&1; \
 	  echo $$? > $(BUILD)/results/default_$$t.rc; \
-	  echo "top default $$t: $$(tail -1 $(BUILD)/results/default_$$t.log)"; \
+	  echo "top default $$t: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/default_$$t.log | tail -1)"; \
 	done
 	@grep -h "^TARGET" $(BUILD)/results/*.log || true
 

@@ -56,6 +56,13 @@ package cgn_pkg;
     RawAreas:   2
   };
 
+  // Units synthesized alone take this configuration, so one flag selects the layout build
+`ifdef CGN_PNR_BUILD
+  localparam cgn_cfg_t CgnBuildCfg = CgnPnrCfg;
+`else
+  localparam cgn_cfg_t CgnBuildCfg = CgnDefaultCfg;
+`endif
+
   // ---------------------------------------------------------------------------
   // Fixed widths (upper bounds of every legal configuration)
   // ---------------------------------------------------------------------------
@@ -340,7 +347,7 @@ package cgn_pkg;
   typedef struct packed {
     logic [9:0]            count;
     logic [SampleWidth-1:0] t0;
-    logic [2:0]            group;
+    logic [3:0]            group;
     spad_addr_t            out_base;
     spad_addr_t            res_base;
     logic [8:0]            cout;
@@ -369,7 +376,7 @@ package cgn_pkg;
     logic [SampleWidth-1:0] t_len;
     logic [SampleWidth-1:0] t0;
     logic [9:0]             count;
-    logic [2:0]             group;
+    logic [3:0]             group;
     logic                   pbuf;
     ctx_id_t                ctx;
   } cgn_dw_cmd_t;

@@ -1,0 +1,94 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py
+# Apply each drawn mutant to a copy and run its test
+# =============================================================================
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WAIVERS = ROOT / "dv/mutants/waivers.tsv"
+WORK = ROOT / "build/mutants"
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+VFLAGS = ["--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-O2", "-j", "2",
+          "lint/verilator.vlt"]
+RUN_LIMIT_S = 900
+
+
+def load(path):
+    lines = path.read_text().splitlines() if path.exists() else []
+    header = lines[0].split("\t") if lines else []
+    return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def prepare(row):
+    work = WORK / row["id"]
+    shutil.rmtree(work, ignore_errors=True)
+    work.mkdir(parents=True)
+    shutil.copytree(ROOT / "rtl", work / "rtl")
+    for name in ("dv", "lint"):
+        (work / name).symlink_to(ROOT / name)
+    target = work / row["file"]
+    lines = target.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return work, "line gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    target.write_text("".join(lines))
+    return work, None
+
+
+def build_and_run(row):
+    work, problem = prepare(row)
+    if problem:
+        return row, problem
+    kind, name = row["test"].split(":", 1)
+    if kind == "unit":
+        sources = ["-f", f"dv/unit/{name}/files.f"] + [str(p) for p in (ROOT / "dv/unit" / name).glob("*.cpp")]
+        top, run_args = f"tb_cgn_{name}", []
+    else:
+        sources = ["+define+CGN_TB_CFG=cgn_pkg::CgnPnrCfg", "-f", "rtl/cgn_top.f", "-f", "dv/tb/files.f"]
+        sources += [str(p) for p in (ROOT / "dv/model").glob("cgn_*.cpp")]
+        top, run_args = "tb_top", [f"+test={name}", "+seed=1"]
+    build = subprocess.run([VERILATOR, *VFLAGS, *sources, "--top-module", top, "-Mdir", "obj"], cwd=work,
+                           capture_output=True, text=True)
+    if build.returncode != 0:
+        return row, "does not build"
+    try:
+        result = subprocess.run([f"obj/V{top}", "+verilator+seed+1", "+verilator+rand+reset+2", *run_args],
+                                cwd=work, capture_output=True, text=True, timeout=RUN_LIMIT_S)
+    except subprocess.TimeoutExpired:
+        return row, "survived (wall-clock limit)"
+    (work / "run.log").write_text(result.stdout + result.stderr)
+    return row, "killed" if result.returncode != 0 else "survived"
+
+
+def main():
+    units = set(sys.argv[1:])
+    rows = [row for row in load(TABLE) if not units or row["unit"] in units]
+    waived = {row["id"]: row["reason"] for row in load(WAIVERS)}
+    jobs = max(1, (os.cpu_count() or 2) // 2)
+    outcomes = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for row, outcome in pool.map(build_and_run, rows):
+            outcomes.append((row, outcome))
+            print(f"{row['id']}  {row['unit']:6} {row['file']}:{row['line']}  {row['operator']:10} "
+                  f"{row['test']:12} {outcome}", flush=True)
+    killed = sum(1 for _, outcome in outcomes if outcome == "killed")
+    skipped = sum(1 for _, outcome in outcomes if outcome in ("line gone", "does not build"))
+    failed = [row["id"] for row, outcome in outcomes if outcome.startswith("survived") and row["id"] not in waived]
+    for row, outcome in outcomes:
+        if outcome.startswith("survived") and row["id"] in waived:
+            print(f"{row['id']} waived: {waived[row['id']]}")
+    waived_count = sum(1 for row, outcome in outcomes if outcome.startswith("survived") and row["id"] in waived)
+    print(f"{killed + waived_count} passed, {len(failed)} failed, {skipped} skipped")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1226 @@
+// =============================================================================
+// tb_cgn_seq.sv
+// Layer sequencer unit testbench
+// =============================================================================
+
+module tb_cgn_seq;
+
+  import cgn_pkg::*;
+
+`ifdef CGN_SEQ_PNR_CFG
+  localparam cgn_cfg_t Cfg = CgnPnrCfg;
+`else
+  localparam cgn_cfg_t Cfg = CgnDefaultCfg;
+`endif
+  localparam int unsigned A = Cfg.ArrayDim;
+  localparam int unsigned NumSlots = Cfg.NumSlots;
+  localparam int unsigned NumLanes = Cfg.NumLanes;
+  localparam int unsigned NumChunks = 1500;
+  localparam int unsigned Watchdog = 20000;
+  localparam int SpadLimit = 900000;
+
+  // ---------------------------------------------------------------------------
+  // Reference records
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned addr;
+    int              beats;
+    int              ctx;
+  } exp_dma_t;
+
+  typedef struct {
+    int base;
+    int start;
+    int step;
+    int count;
+    int limit;
+    int width;
+    bit first;
+    int layer;
+    int dw_need;
+  } exp_win_t;
+
+  typedef struct {
+    int in_base;
+    int out_base;
+    int channels;
+    int kernel;
+    int dilation;
+    int pad;
+    int t_len;
+    int t0;
+    int count;
+    int group;
+    int layer;
+    int blk;
+  } exp_dw_t;
+
+  typedef struct {
+    int count;
+    bit first;
+    bit last;
+    int perf;
+  } exp_pass_t;
+
+  typedef struct {
+    int       count;
+    int       t0;
+    int       group;
+    int       out_base;
+    int       res_base;
+    int       cout;
+    cgn_act_e act;
+    bit       residual;
+    bit       final_layer;
+    bit       layer_end;
+    int       blk;
+    int       layer;
+  } exp_post_t;
+
+  typedef struct {
+    longint unsigned addr;
+    int              layer;
+  } exp_prm_t;
+
+  typedef struct {
+    int kernel;
+    int stride;
+    int dilation;
+    int pad;
+    int cin;
+    int cout;
+  } shape_t;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and DUT
+  // ---------------------------------------------------------------------------
+  logic                             clk;
+  logic                             rst_n;
+
+  logic                             in_valid;
+  cgn_ctx_t                         in_chunk;
+  logic                             in_ready;
+  logic                             in_consumed;
+  cgn_slot_info_t                   slot_info        [NumSlots];
+  logic                             prog_req_valid;
+  slot_id_t                         prog_req_slot;
+  logic            [LayerWidth-1:0] prog_req_layer;
+  logic                             prog_rsp_valid;
+  cgn_layer_t                       prog_rsp;
+  logic                             wgt_req_valid;
+  cgn_dma_req_t                     wgt_req;
+  logic                             wgt_req_ready;
+  logic                             prm_req_valid;
+  cgn_dma_req_t                     prm_req;
+  logic                             prm_req_ready;
+  logic                             win_cmd_valid;
+  cgn_win_cmd_t                     win_cmd;
+  logic                             win_cmd_ready;
+  logic                             spad_wr_empty;
+  logic                             pass_valid;
+  cgn_pass_cmd_t                    pass;
+  logic                             pass_ready;
+  logic                             mxu_idle;
+  logic                             post_valid;
+  cgn_post_cmd_t                    post;
+  logic                             post_ready;
+  logic                             post_done;
+  logic                             param_valid;
+  cgn_param_cmd_t                   param;
+  logic                             param_ready;
+  logic                             param_done;
+  logic                             dw_valid;
+  cgn_dw_cmd_t                      dw;
+  logic                             dw_ready;
+  logic                             dw_done;
+  logic                             vpu_idle;
+  logic                             lane_req_valid;
+  ctx_id_t                          lane_req_ctx;
+  logic                             lane_req_ready;
+  cgn_lane_gnt_t                    lane_gnt;
+  logic            [  NumLanes-1:0] lane_start_valid;
+  cgn_lane_start_t                  lane_start;
+  logic            [  NumLanes-1:0] lane_start_ready;
+  logic            [           1:0] perf_class;
+  logic                             perf_dw_wait;
+  logic                             seq_idle;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  cgn_seq #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .in_valid_i        (in_valid),
+    .in_chunk_i        (in_chunk),
+    .in_ready_o        (in_ready),
+    .in_consumed_o     (in_consumed),
+    .slot_info_i       (slot_info),
+    .prog_req_valid_o  (prog_req_valid),
+    .prog_req_slot_o   (prog_req_slot),
+    .prog_req_layer_o  (prog_req_layer),
+    .prog_rsp_valid_i  (prog_rsp_valid),
+    .prog_rsp_i        (prog_rsp),
+    .wgt_req_valid_o   (wgt_req_valid),
+    .wgt_req_o         (wgt_req),
+    .wgt_req_ready_i   (wgt_req_ready),
+    .prm_req_valid_o   (prm_req_valid),
+    .prm_req_o         (prm_req),
+    .prm_req_ready_i   (prm_req_ready),
+    .win_cmd_valid_o   (win_cmd_valid),
+    .win_cmd_o         (win_cmd),
+    .win_cmd_ready_i   (win_cmd_ready),
+    .spad_wr_empty_i   (spad_wr_empty),
+    .pass_valid_o      (pass_valid),
+    .pass_o            (pass),
+    .pass_ready_i      (pass_ready),
+    .mxu_idle_i        (mxu_idle),
+    .post_valid_o      (post_valid),
+    .post_o            (post),
+    .post_ready_i      (post_ready),
+    .post_done_i       (post_done),
+    .param_valid_o     (param_valid),
+    .param_o           (param),
+    .param_ready_i     (param_ready),
+    .param_done_i      (param_done),
+    .dw_valid_o        (dw_valid),
+    .dw_o              (dw),
+    .dw_ready_i        (dw_ready),
+    .dw_done_i         (dw_done),
+    .vpu_idle_i        (vpu_idle),
+    .lane_req_valid_o  (lane_req_valid),
+    .lane_req_ctx_o    (lane_req_ctx),
+    .lane_req_ready_i  (lane_req_ready),
+    .lane_gnt_i        (lane_gnt),
+    .lane_start_valid_o(lane_start_valid),
+    .lane_start_o      (lane_start),
+    .lane_start_ready_i(lane_start_ready),
+    .perf_class_o      (perf_class),
+    .perf_dw_wait_o    (perf_dw_wait),
+    .idle_o            (seq_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard state
+  // ---------------------------------------------------------------------------
+  cgn_layer_t programs             [NumSlots] [32];
+  exp_dma_t   exp_tile             [       $];
+  exp_win_t   exp_win              [       $];
+  exp_pass_t  exp_pass             [       $];
+  exp_post_t  exp_post             [       $];
+  exp_prm_t   exp_prm              [       $];
+  exp_dw_t    exp_dw               [       $];
+  int         exp_frames;
+  int         exp_layers;
+  cgn_ctx_t   cur_chunk;
+  bit         chunk_active;
+
+  int         errors;
+  int         chunk_errors;
+  int         chunks_passed;
+  int         chunks_failed;
+  int         resets_done;
+  longint     cycle;
+  longint     last_progress;
+
+  int         ready_pct_wgt;
+  int         ready_pct_prm;
+  int         ready_pct_win;
+  int         ready_pct_pass;
+  int         ready_pct_post;
+  int         ready_pct_param;
+  int         ready_pct_lane;
+  int         ready_pct_dw;
+  int         ready_pct_empty;
+
+  int         layers_done;
+  int         params_done;
+  int         prm_reqs_seen;
+  int         param_cmds_seen;
+  int         consumed_seen;
+  longint     last_post_done_cycle;
+  bit         gnt_seen;
+  int         gnt_lane;
+  bit         gnt_bank;
+
+  longint     post_due             [       $];
+  bit         post_end             [       $];
+  int         post_key             [       $];
+  longint     post_done_at         [int];
+  int         blk_posts_done       [int];
+  int         lay_t_in             [      32];
+  int         lay_blen             [      32];
+  int         lay_nog              [      32];
+  int         lay_rb               [      32];
+  int         lay_halo             [      32];
+  longint     last_empty_cycle;
+  longint     chunk_start_cycle;
+  typedef struct {
+    int layer;
+    int blk;
+    int base;
+    int size;
+  } reader_t;
+  reader_t half_readers [$];
+  longint  dw_due       [$];
+  int      dws_done;
+  longint  dw_done_cycle[int];
+  longint  param_due    [$];
+  int      wr_busy;
+
+  function automatic void fail(string msg);
+    errors++;
+    chunk_errors++;
+    if (errors <= 20) begin
+      $display("[%0t] ERROR %s", $time, msg);
+    end
+  endfunction
+
+  function automatic int urange(int lo, int hi);
+    return lo + int'($urandom % unsigned'(hi - lo + 1));
+  endfunction
+
+  function automatic int ceil_div(int n, int d);
+    return (n + d - 1) / d;
+  endfunction
+
+  function automatic int row_bytes(int c);
+    return (c >= A) ? ceil_div(c, A) * A : c;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference loop nest
+  // ---------------------------------------------------------------------------
+  function automatic void build_expect(cgn_ctx_t c);
+    int              t_in;
+    longint unsigned wa;
+    int              layers;
+    int              dw_total;
+
+    dw_total = 0;
+    post_done_at.delete();
+    blk_posts_done.delete();
+    half_readers.delete();
+
+    t_in   = int'(c.samples);
+    wa     = longint'(slot_info[c.slot].weight_addr);
+    layers = int'(slot_info[c.slot].layers);
+    for (int l = 0; l < layers; l++) begin
+      cgn_layer_t r;
+      int s, k, d, pad, cin, cout, t_out, nb, blen, n_og, n_rg, n_cg, p, rb, base;
+      r     = programs[c.slot][l];
+      s     = int'(r.stride);
+      k     = int'(r.kernel);
+      d     = int'(r.dilation);
+      pad   = int'(r.pad);
+      cin   = int'(r.cin);
+      cout  = int'(r.cout);
+      t_out = ceil_div(t_in, s);
+      nb    = ceil_div(t_out, int'(Cfg.AccDepth));
+      blen  = ceil_div(t_out, nb);
+      n_og  = ceil_div(cout, A);
+      n_cg  = ceil_div(cin, A);
+      p     = (cin < A) ? A / cin : 0;
+      rb    = row_bytes(cin);
+      if (cin >= A) begin
+        n_rg = k * n_cg;
+      end else if (d == 1) begin
+        n_rg = ceil_div(k, p);
+      end else begin
+        n_rg = k;
+      end
+      base = (l == 0) ? int'(Cfg.SpadBytes) - 6144 : int'(r.in_base);
+      exp_prm.push_back('{addr: wa + longint'(r.param_off), layer: l});
+      lay_t_in[l] = t_in;
+      lay_blen[l] = blen;
+      lay_nog[l] = n_og;
+      lay_rb[l] = rb;
+      lay_halo[l] = ((int'(r.dw_kernel) - 1) * int'(r.dw_dilation) > int'(r.dw_pad))
+                  ? (int'(r.dw_kernel) - 1) * int'(r.dw_dilation) - int'(r.dw_pad) : 0;
+      for (int b = 0; b < nb; b++) begin
+        int t0, cnt, half;
+        t0   = b * blen;
+        cnt  = (t_out - t0 < blen) ? t_out - t0 : blen;
+        half = int'(r.dw_base) + (b % 2) * int'(Cfg.AccDepth) * rb;
+        if (r.op == OpDwpw) begin
+          int groups;
+          groups = (cin >= A) ? n_cg : 1;
+          for (int g = 0; g < groups; g++) begin
+            exp_dw.push_back('{in_base: base, out_base: half, channels: cin,
+                             kernel: int'(r.dw_kernel), dilation: int'(r.dw_dilation),
+                             pad: int'(r.dw_pad), t_len: t_in, t0: t0, count: cnt, group: g,
+                             layer: l, blk: b});
+          end
+          dw_total += groups;
+          half_readers.push_back('{layer: l, blk: b, base: half, size: cnt * rb});
+        end
+        for (int og = 0; og < n_og; og++) begin
+          for (int rg = 0; rg < n_rg; rg++) begin
+            exp_win_t w;
+            exp_dma_t t;
+            t.addr  = wa + longint'(r.tile_off) + longint'((og * n_rg + rg) * A * A);
+            t.beats = A * A / 32;
+            t.ctx   = int'(c.ctx);
+            exp_tile.push_back(t);
+            w.base    = base;
+            w.count   = cnt;
+            w.first   = (b == 0) && (og == 0) && (rg == 0);
+            w.layer   = l;
+            w.dw_need = (r.op == OpDwpw && og == 0 && rg == 0) ? dw_total : 0;
+            if (r.op == OpDwpw) begin
+              w.base  = half;
+              w.start = (cin >= A) ? rg * A : 0;
+              w.step  = rb;
+              w.limit = cnt * rb;
+              w.width = (cin >= A) ? A : cin;
+            end else if (cin >= A) begin
+              int j, cg;
+              j       = rg / n_cg;
+              cg      = rg % n_cg;
+              w.start = (t0 * s + j * d - pad) * rb + cg * A;
+              w.step  = s * rb;
+              w.limit = t_in * rb;
+              w.width = A;
+            end else if (d == 1) begin
+              int last_tap;
+              last_tap = ((rg + 1) * p < k) ? (rg + 1) * p : k;
+              w.start  = (t0 * s + rg * p - pad) * cin;
+              w.step   = s * cin;
+              w.limit  = t_in * cin;
+              w.width  = (last_tap - rg * p) * cin;
+            end else begin
+              w.start = (t0 * s + rg * d - pad) * cin;
+              w.step  = s * cin;
+              w.limit = t_in * cin;
+              w.width = cin;
+            end
+            exp_win.push_back(w);
+            exp_pass.push_back('{count: cnt, first: (rg == 0), last: (rg == n_rg - 1),
+                               perf: (s > 1) ? 1 : (r.op == OpDwpw || k == 1) ? 2 : 0});
+            if (rg == n_rg - 1) begin
+              exp_post_t q;
+              q.count       = cnt;
+              q.t0          = t0;
+              q.group       = og;
+              q.out_base    = int'(r.out_base);
+              q.res_base    = int'(r.res_base);
+              q.cout        = cout;
+              q.act         = r.act;
+              q.residual    = r.residual;
+              q.final_layer = (l == layers - 1);
+              q.layer_end   = (b == nb - 1) && (og == n_og - 1);
+              q.layer       = l;
+              q.blk         = b;
+              exp_post.push_back(q);
+            end
+          end
+        end
+      end
+      t_in = t_out;
+    end
+    exp_frames = t_in;
+    exp_layers = layers;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Depthwise dependence checks
+  // ---------------------------------------------------------------------------
+  // The input of group g of block b is output group g of the previous layer up
+  // to the step its halo reaches. Every post that wrote it must be done and the
+  // write buffer seen empty after it, before the command.
+  function automatic void check_dw_input(exp_dw_t e);
+    int prev, t, blen, last_step, reach, last_blk;
+    if (e.layer == 0) begin
+      if (last_empty_cycle <= chunk_start_cycle) begin
+        fail("depthwise of layer 0 before the chunk input landed");
+      end
+      return;
+    end
+    prev      = e.layer - 1;
+    t         = lay_t_in[e.layer];
+    blen      = lay_blen[e.layer];
+    last_step = (((e.blk + 1) * blen < t) ? (e.blk + 1) * blen : t) - 1;
+    reach     = (last_step + lay_halo[e.layer] < t) ? last_step + lay_halo[e.layer] : t - 1;
+    last_blk  = reach / blen;
+    for (int b = 0; b <= last_blk; b++) begin
+      int key;
+      key = prev * 100000 + b * 100 + e.group;
+      if (!post_done_at.exists(key) || post_done_at[key] >= last_empty_cycle) begin
+        fail($sformatf(
+             "depthwise layer %0d block %0d group %0d read block %0d before it landed",
+             e.layer,
+             e.blk,
+             e.group,
+             b
+             ));
+      end
+    end
+  endfunction
+
+  // Every earlier pointwise block that read bytes this command writes must be done
+  function automatic void check_dw_half(exp_dw_t e);
+    int lo, hi;
+    lo = e.out_base;
+    hi = e.out_base + e.count * lay_rb[e.layer];
+    foreach (half_readers[i]) begin
+      reader_t r;
+      r = half_readers[i];
+      if (r.base < hi && lo < r.base + r.size
+          && (r.layer < e.layer || (r.layer == e.layer && r.blk < e.blk))) begin
+        int done;
+        done = blk_posts_done.exists(r.layer * 1000 + r.blk) ? blk_posts_done[r.layer*1000+r.blk] :
+            0;
+        if (done < lay_nog[r.layer]) begin
+          fail($sformatf(
+               "depthwise layer %0d block %0d overwrote the half of layer %0d block %0d",
+               e.layer,
+               e.blk,
+               r.layer,
+               r.blk
+               ));
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (spad_wr_empty) begin
+      last_empty_cycle <= cycle;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Random programs
+  // ---------------------------------------------------------------------------
+  function automatic int pick_chans();
+    int sel;
+    sel = urange(0, 9);
+    if (sel < 3) return urange(1, A - 1);
+    if (sel < 5) return A * urange(1, 4);
+    if (sel < 6) return urange(A - 2, A + 2);
+    return urange(1, 256);
+  endfunction
+
+  function automatic int pick_samples();
+    int sel;
+    sel = urange(0, 9);
+    if (sel == 0) return urange(1, 8);
+    if (sel == 1) return 5120;
+    if (sel == 2) return int'(Cfg.AccDepth) * urange(1, 3) + urange(-1, 1);
+    if (sel < 6) return urange(1, 1200);
+    return urange(1, 5120);
+  endfunction
+
+  function automatic void make_program(int slot, int layers, int samples);
+    int dw_region;
+    int t, cin;
+    dw_region = A * urange(0, 100);
+    t         = samples;
+    cin       = 1;
+    for (int l = 0; l < layers; l++) begin
+      cgn_layer_t r;
+      int k, s, d, cout, t_out, max_pad;
+      r     = '0;
+      k     = (urange(0, 4) == 0) ? 1 : urange(1, 15);
+      s     = (urange(0, 2) == 0) ? 1 : urange(1, 6);
+      d     = (urange(0, 2) == 0) ? 1 : urange(1, 8);
+      t_out = ceil_div(t, s);
+      if (l == layers - 1) begin
+        cout = 5;
+      end else begin
+        cout = pick_chans();
+        while (t_out * row_bytes(cout) > SpadLimit) cout = urange(1, A);
+      end
+      if (urange(0, 2) == 0) begin
+        int dk, dd;
+        dk            = urange(1, 15);
+        dd            = (urange(0, 1) == 0) ? 1 : urange(1, 8);
+        k             = 1;
+        s             = 1;
+        d             = 1;
+        t_out         = t;
+        r.op          = OpDwpw;
+        r.dw_kernel   = 4'(dk);
+        r.dw_dilation = 4'(dd);
+        r.dw_pad      = 8'(urange(0, (dk - 1) * dd));
+        r.dw_base     = 20'((urange(0, 1) == 0) ? dw_region : A * urange(0, 100));
+        if (l != layers - 1 && urange(0, 1) == 0) begin
+          cout = cin;
+        end
+        if (l != layers - 1) begin
+          while (t_out * row_bytes(cout) > SpadLimit) cout = urange(1, A);
+        end
+      end else begin
+        r.op = OpConv;
+      end
+      max_pad           = (k - 1) * d;
+      r.act             = cgn_act_e'(urange(0, 2));
+      r.residual        = (cout >= A) && (urange(0, 1) == 1);
+      r.kernel          = 4'(k);
+      r.stride          = 3'(s);
+      r.dilation        = 4'(d);
+      r.pad             = 8'((urange(0, 3) == 0) ? max_pad : urange(0, max_pad));
+      r.cin             = 9'(cin);
+      r.cout            = 9'(cout);
+      r.in_base         = 20'(A * urange(0, 100));
+      r.out_base        = 20'(A * urange(0, 100));
+      r.res_base        = 20'(A * urange(0, 100));
+      r.param_off       = 32'(32 * urange(0, 100000));
+      r.tile_off        = 32'(32 * urange(0, 100000));
+      programs[slot][l] = r;
+      t                 = t_out;
+      cin               = cout;
+    end
+  endfunction
+
+  function automatic int program_frames(int slot, int layers, int samples);
+    int t;
+    t = samples;
+    for (int l = 0; l < layers; l++) begin
+      t = ceil_div(t, int'(programs[slot][l].stride));
+    end
+    return t;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Program memory model
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prog_rsp_valid <= 1'b0;
+      prog_rsp       <= '0;
+    end else begin
+      prog_rsp_valid <= prog_req_valid;
+      prog_rsp       <= programs[prog_req_slot][prog_req_layer];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Random readies and responses
+  // ---------------------------------------------------------------------------
+  // The array takes a pass only once its tile and window were accepted, and the post unit
+  // takes a post only once its last pass is in the array.
+  logic   pass_coin;
+  logic   post_coin;
+  longint wins_accepted;
+  longint passes_accepted;
+  longint lasts_accepted;
+  longint posts_accepted;
+
+  longint tiles_accepted;
+
+  assign pass_ready = pass_coin && (wins_accepted > passes_accepted) && (tiles_accepted > passes_accepted);
+  assign post_ready = post_coin && (lasts_accepted > posts_accepted);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wins_accepted   <= 0;
+      tiles_accepted  <= 0;
+      passes_accepted <= 0;
+      lasts_accepted  <= 0;
+      posts_accepted  <= 0;
+    end else begin
+      if (win_cmd_valid && win_cmd_ready) wins_accepted <= wins_accepted + 1;
+      if (wgt_req_valid && wgt_req_ready) tiles_accepted <= tiles_accepted + 1;
+      if (pass_valid && pass_ready) begin
+        passes_accepted <= passes_accepted + 1;
+        if (pass.last) lasts_accepted <= lasts_accepted + 1;
+      end
+      if (post_valid && post_ready) posts_accepted <= posts_accepted + 1;
+    end
+  end
+
+  // Totals over the whole run for the summary
+  longint total_tiles;
+  longint total_wins;
+  longint total_passes;
+  longint total_posts;
+  initial begin
+    total_tiles  = 0;
+    total_wins   = 0;
+    total_passes = 0;
+    total_posts  = 0;
+  end
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wgt_req_valid && wgt_req_ready) total_tiles++;
+      if (win_cmd_valid && win_cmd_ready) total_wins++;
+      if (pass_valid && pass_ready) total_passes++;
+      if (post_valid && post_ready) total_posts++;
+    end
+  end
+
+  function automatic logic coin(int pct);
+    return int'($urandom % 100) < pct;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle            <= cycle + 1;
+    wgt_req_ready    <= coin(ready_pct_wgt);
+    prm_req_ready    <= coin(ready_pct_prm);
+    win_cmd_ready    <= coin(ready_pct_win);
+    pass_coin        <= coin(ready_pct_pass);
+    post_coin        <= coin(ready_pct_post);
+    param_ready      <= coin(ready_pct_param);
+    lane_req_ready   <= coin(ready_pct_lane);
+    lane_start_ready <= NumLanes'($urandom) & {NumLanes{coin(ready_pct_lane)}};
+    lane_gnt.lane    <= LaneWidth'($urandom);
+    lane_gnt.bank    <= 1'($urandom);
+    mxu_idle         <= coin(10);
+    dw_ready         <= coin(ready_pct_dw);
+    vpu_idle         <= coin(50);
+  end
+
+  // Post completions in order, after a random delay, with the write buffer
+  // held busy for a few cycles after each one.
+  always @(posedge clk) begin
+    post_done  <= 1'b0;
+    param_done <= 1'b0;
+    dw_done    <= 1'b0;
+    if (!rst_n) begin
+      post_due.delete();
+      post_end.delete();
+      post_key.delete();
+      dw_due.delete();
+      param_due.delete();
+      wr_busy       <= 0;
+      spad_wr_empty <= 1'b1;
+    end else begin
+      if (wr_busy > 0) begin
+        wr_busy <= wr_busy - 1;
+      end
+      spad_wr_empty <= (wr_busy == 0) && coin(ready_pct_empty);
+
+      if (post_due.size() > 0 && post_due[0] <= cycle) begin
+        void'(post_due.pop_front());
+        post_done            <= 1'b1;
+        last_post_done_cycle <= cycle + 1;
+        wr_busy              <= urange(0, 4);
+        spad_wr_empty        <= 1'b0;
+        begin
+          int key;
+          key                     = post_key.pop_front();
+          post_done_at[key]       = cycle + 1;
+          blk_posts_done[key/100] = blk_posts_done[key/100] + 1;
+        end
+        if (post_end.pop_front()) begin
+          layers_done <= layers_done + 1;
+        end
+      end
+
+      if (dw_due.size() > 0 && dw_due[0] <= cycle) begin
+        void'(dw_due.pop_front());
+        dw_done  <= 1'b1;
+        dws_done <= dws_done + 1;
+        dw_done_cycle[dws_done+1] = cycle + 1;
+        wr_busy       <= urange(0, 4);
+        spad_wr_empty <= 1'b0;
+      end
+
+      if (param_due.size() > 0 && param_due[0] <= cycle) begin
+        void'(param_due.pop_front());
+        param_done  <= 1'b1;
+        params_done <= params_done + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Stream monitors
+  // ---------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wgt_req_valid && wgt_req_ready) begin
+        last_progress <= cycle;
+        if (exp_tile.size() == 0) begin
+          fail("unexpected tile request");
+        end else begin
+          exp_dma_t e;
+          e = exp_tile.pop_front();
+          if (longint'(wgt_req.addr) != e.addr || int'(wgt_req.beats) != e.beats
+              || int'(wgt_req.ctx) != e.ctx) begin
+            fail($sformatf(
+                 "tile req addr %0h beats %0d ctx %0d, expected %0h %0d %0d",
+                 wgt_req.addr,
+                 wgt_req.beats,
+                 wgt_req.ctx,
+                 e.addr,
+                 e.beats,
+                 e.ctx
+                 ));
+          end
+        end
+      end
+
+      if (win_cmd_valid && win_cmd_ready) begin
+        last_progress <= cycle;
+        if (exp_win.size() == 0) begin
+          fail("unexpected window command");
+        end else begin
+          exp_win_t e;
+          e = exp_win.pop_front();
+          if (int'(win_cmd.base) != e.base || int'(win_cmd.start) != e.start
+              || int'(win_cmd.step) != e.step || int'(win_cmd.count) != e.count
+              || int'(win_cmd.limit) != e.limit || int'(win_cmd.width) != e.width) begin
+            fail($sformatf(
+                 "win base %0d start %0d step %0d count %0d limit %0d width %0d, expected %0d %0d %0d %0d %0d %0d (layer %0d)",
+                 win_cmd.base,
+                 win_cmd.start,
+                 win_cmd.step,
+                 win_cmd.count,
+                 win_cmd.limit,
+                 win_cmd.width,
+                 e.base,
+                 e.start,
+                 e.step,
+                 e.count,
+                 e.limit,
+                 e.width,
+                 e.layer
+                 ));
+          end
+          if (e.first) begin
+            if (layers_done != e.layer) begin
+              fail($sformatf("layer %0d window started with %0d layers done", e.layer, layers_done
+                   ));
+            end
+            if (last_empty_cycle <= last_post_done_cycle || last_empty_cycle <= chunk_start_cycle) begin
+              fail("layer window started before the writes landed");
+            end
+          end
+          if (e.dw_need > 0) begin
+            if (dws_done < e.dw_need) begin
+              fail($sformatf(
+                   "pointwise block started with %0d of %0d depthwise commands done",
+                   dws_done,
+                   e.dw_need
+                   ));
+            end
+            if (last_empty_cycle <= dw_done_cycle[e.dw_need]) begin
+              fail("pointwise block started before the depthwise writes landed");
+            end
+          end
+        end
+      end
+
+      if (pass_valid && pass_ready) begin
+        last_progress <= cycle;
+        if (exp_pass.size() == 0) begin
+          fail("unexpected pass command");
+        end else begin
+          exp_pass_t e;
+          e = exp_pass.pop_front();
+          last_perf <= e.perf;
+          if (int'(pass.count) != e.count || pass.first != e.first || pass.last != e.last
+              || pass.ctx != cur_chunk.ctx) begin
+            fail($sformatf(
+                 "pass count %0d first %0d last %0d, expected %0d %0d %0d",
+                 pass.count,
+                 pass.first,
+                 pass.last,
+                 e.count,
+                 e.first,
+                 e.last
+                 ));
+          end
+        end
+      end
+
+      if (post_valid && post_ready) begin
+        last_progress <= cycle;
+        if (exp_post.size() == 0) begin
+          fail("unexpected post command");
+        end else begin
+          exp_post_t e;
+          e = exp_post.pop_front();
+          if (int'(post.count) != e.count || int'(post.t0) != e.t0 || int'(post.group) != (e.group % 8)
+              || int'(post.out_base) != e.out_base || int'(post.res_base) != e.res_base
+              || int'(post.cout) != e.cout || post.act != e.act || post.residual != e.residual
+              || post.final_layer != e.final_layer || post.layer_end != e.layer_end
+              || int'(post.pbuf) != (e.layer % 2) || post.ctx != cur_chunk.ctx) begin
+            fail($sformatf(
+                 "post count %0d t0 %0d group %0d end %0d final %0d, expected %0d %0d %0d %0d %0d (layer %0d)",
+                 post.count,
+                 post.t0,
+                 post.group,
+                 post.layer_end,
+                 post.final_layer,
+                 e.count,
+                 e.t0,
+                 e.group,
+                 e.layer_end,
+                 e.final_layer,
+                 e.layer
+                 ));
+          end
+          if (params_done <= e.layer) begin
+            fail($sformatf("post of layer %0d before its parameters arrived", e.layer));
+          end
+          if (e.final_layer && (!gnt_seen || int'(post.lane) != gnt_lane || post.bank != gnt_bank)) begin
+            fail("final post without the granted lane bank");
+          end
+          post_due.push_back(((post_due.size() > 0) ? post_due[$] : cycle) + longint'(urange(1, 30
+                             )));
+          post_end.push_back(e.layer_end);
+          post_key.push_back(e.layer * 100000 + e.blk * 100 + e.group);
+        end
+      end
+
+      if (prm_req_valid && prm_req_ready) begin
+        last_progress <= cycle;
+        if (exp_prm.size() <= prm_reqs_seen) begin
+          fail("unexpected parameter request");
+        end else begin
+          exp_prm_t e;
+          e = exp_prm[prm_reqs_seen];
+          if (longint'(prm_req.addr) != e.addr || int'(prm_req.beats) != 264
+              || prm_req.ctx != cur_chunk.ctx) begin
+            fail($sformatf("param req addr %0h, expected %0h", prm_req.addr, e.addr));
+          end
+          if (layers_done < e.layer - 1) begin
+            fail($sformatf("param of layer %0d loaded over a buffer in use", e.layer));
+          end
+        end
+        prm_reqs_seen <= prm_reqs_seen + 1;
+      end
+
+      if (param_valid && param_ready) begin
+        last_progress <= cycle;
+        if (int'(param.pbuf) != (param_cmds_seen % 2) || param.ctx != cur_chunk.ctx) begin
+          fail("param command buffer or ctx");
+        end
+        if (layers_done < param_cmds_seen - 1) begin
+          fail("param command over a buffer in use");
+        end
+        param_cmds_seen <= param_cmds_seen + 1;
+      end
+
+      if (lane_req_valid && lane_req_ready) begin
+        last_progress <= cycle;
+        if (gnt_seen || lane_req_ctx != cur_chunk.ctx) begin
+          fail("lane request repeated or wrong ctx");
+        end
+        gnt_seen <= 1'b1;
+        gnt_lane <= int'(lane_gnt.lane);
+        gnt_bank <= lane_gnt.bank;
+      end
+
+      if (in_consumed) begin
+        if (layers_done < 1 || consumed_seen != 0) begin
+          fail("in_consumed early or repeated");
+        end
+        consumed_seen <= consumed_seen + 1;
+      end
+
+      if (dw_valid && dw_ready) begin
+        last_progress <= cycle;
+        if (exp_dw.size() == 0) begin
+          fail("unexpected depthwise command");
+        end else begin
+          exp_dw_t e;
+          e = exp_dw.pop_front();
+          if (int'(dw.in_base) != e.in_base || int'(dw.out_base) != e.out_base
+              || int'(dw.channels) != e.channels || int'(dw.kernel) != e.kernel
+              || int'(dw.dilation) != e.dilation || int'(dw.pad) != e.pad
+              || int'(dw.t_len) != e.t_len || int'(dw.t0) != e.t0 || int'(dw.count) != e.count
+              || int'(dw.group) != e.group % 8 || int'(dw.pbuf) != (e.layer % 2)
+              || dw.ctx != cur_chunk.ctx) begin
+            fail($sformatf(
+                 "dw in %0d out %0d ch %0d k %0d d %0d pad %0d len %0d t0 %0d count %0d group %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+                 dw.in_base,
+                 dw.out_base,
+                 dw.channels,
+                 dw.kernel,
+                 dw.dilation,
+                 dw.pad,
+                 dw.t_len,
+                 dw.t0,
+                 dw.count,
+                 dw.group,
+                 e.in_base,
+                 e.out_base,
+                 e.channels,
+                 e.kernel,
+                 e.dilation,
+                 e.pad,
+                 e.t_len,
+                 e.t0,
+                 e.count,
+                 e.group
+                 ));
+          end
+          if (params_done <= e.layer) begin
+            fail($sformatf("depthwise of layer %0d before its parameters arrived", e.layer));
+          end
+          check_dw_input(e);
+          check_dw_half(e);
+          if (layers_done < e.layer) begin
+            dws_early++;
+          end
+          dw_due.push_back(((dw_due.size() > 0) ? dw_due[$] : cycle) + longint'(urange(1, 60)));
+        end
+      end
+    end
+  end
+
+  // Depthwise totals and pointwise wait cycles for the summary
+  longint perf_checks;
+  longint dws_total;
+  longint dws_early;
+  longint dw_wait_cycles;
+  initial begin
+    dws_total      = 0;
+    dws_early      = 0;
+    dw_wait_cycles = 0;
+    perf_checks    = 0;
+  end
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dw_valid && dw_ready) dws_total++;
+      if (perf_dw_wait) dw_wait_cycles++;
+    end
+  end
+
+  // Array class of the last accepted pass while the array is busy
+  int last_perf;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_perf <= 0;
+    end else if (!mxu_idle) begin
+      perf_checks++;
+      if (int'(perf_class) != last_perf) begin
+        fail($sformatf("perf class %0d, expected %0d", perf_class, last_perf));
+      end
+    end else if (perf_class != 2'd0) begin
+      fail("perf class while the array is idle");
+    end
+  end
+
+  // Parameter arrival in order, once both halves of a load were accepted
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int both;
+      both = (prm_reqs_seen < param_cmds_seen) ? prm_reqs_seen : param_cmds_seen;
+      if (both > params_done + param_due.size()) begin
+        param_due.push_back(cycle + longint'(urange(1, 40)));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chunk source and lane starts
+  // ---------------------------------------------------------------------------
+  task automatic offer_chunk(int n, bit abort);
+    cgn_ctx_t c;
+    int       slot;
+    int       layers;
+    int       samples;
+
+    slot = n % NumSlots;
+    do begin
+      layers  = (urange(0, 3) == 0) ? 1 : urange(2, 5);
+      samples = pick_samples();
+      make_program(slot, layers, samples);
+    end while (program_frames(
+        slot, layers, samples
+    ) > int'(Cfg.MaxFrames));
+    slot_info[slot].layers      = 6'(layers);
+    slot_info[slot].weight_addr = dram_addr_t'({$urandom, $urandom}) & 40'hFF_FFF0_0000;
+    slot_info[slot].state       = SlotValid;
+
+    c                           = '0;
+    c.ctx                       = ctx_id_t'(n);
+    c.tag                       = $urandom;
+    c.slot                      = slot_id_t'(slot);
+    c.samples                   = sample_cnt_t'(samples);
+    c.sample_addr               = dram_addr_t'(n * 4096);
+
+    repeat (urange(0, 20)) @(posedge clk);
+    in_chunk <= c;
+    in_valid <= 1'b1;
+    @(posedge clk);
+    while (!in_ready) begin
+      if (cycle - last_progress > Watchdog) begin
+        $fatal(1, "watchdog: chunk %0d never accepted", n);
+      end
+      @(posedge clk);
+    end
+    in_valid <= 1'b0;
+
+    ready_pct_wgt     = (urange(0, 2) == 0) ? 100 : urange(5, 90);
+    ready_pct_prm     = urange(5, 100);
+    ready_pct_win     = (urange(0, 2) == 0) ? 100 : urange(5, 90);
+    ready_pct_pass    = (urange(0, 2) == 0) ? 100 : urange(5, 90);
+    ready_pct_post    = urange(5, 100);
+    ready_pct_param   = urange(5, 100);
+    ready_pct_lane    = urange(5, 100);
+    ready_pct_dw      = urange(5, 100);
+    ready_pct_empty   = (urange(0, 3) == 0) ? 15 : 90;
+
+    cur_chunk         = c;
+    chunk_start_cycle = cycle;
+    chunk_errors      = 0;
+    exp_tile.delete();
+    exp_win.delete();
+    exp_pass.delete();
+    exp_post.delete();
+    exp_prm.delete();
+    exp_dw.delete();
+    build_expect(c);
+    layers_done     = 0;
+    dws_done        = 0;
+    params_done     = 0;
+    prm_reqs_seen   = 0;
+    param_cmds_seen = 0;
+    consumed_seen   = 0;
+    gnt_seen        = 1'b0;
+    chunk_active    = 1'b1;
+    last_progress   = cycle;
+    $display("chunk %0d: slot %0d layers %0d samples %0d frames %0d passes %0d", n, slot, layers,
+             samples, exp_frames, exp_pass.size());
+
+    // Reset in mid-chunk, then drop every expectation of the chunk
+    if (abort) begin
+      repeat (urange(1, 4000)) @(posedge clk);
+      rst_n <= 1'b0;
+      @(posedge clk);
+      exp_tile.delete();
+      exp_win.delete();
+      exp_pass.delete();
+      exp_post.delete();
+      exp_prm.delete();
+      exp_dw.delete();
+      if (chunk_active && chunk_errors > 0) chunks_failed++;
+      chunk_active = 1'b0;
+      repeat (urange(1, 4)) @(posedge clk);
+      layers_done     = 0;
+      dws_done        = 0;
+      params_done     = 0;
+      prm_reqs_seen   = 0;
+      param_cmds_seen = 0;
+      consumed_seen   = 0;
+      gnt_seen        = 1'b0;
+      last_progress   = cycle;
+      rst_n <= 1'b1;
+      resets_done++;
+      $display("chunk %0d: reset in mid-chunk", n);
+    end
+
+    // The source offers the next chunk once this one has read its input
+    while (chunk_active && consumed_seen == 0) begin
+      if (cycle - last_progress > Watchdog) begin
+        $display("exp queues: tile %0d win %0d pass %0d post %0d", exp_tile.size(), exp_win.size(),
+                 exp_pass.size(), exp_post.size());
+        $fatal(1, "watchdog: no progress on chunk %0d", n);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // Lane start ends a chunk
+  always @(posedge clk) begin
+    if (rst_n && (lane_start_valid & lane_start_ready) != '0) begin
+      last_progress <= cycle;
+      if (!chunk_active) begin
+        fail("lane start without a chunk");
+      end else begin
+        if (!gnt_seen || lane_start_valid[gnt_lane] != 1'b1 || lane_start.bank != gnt_bank
+            || int'(lane_start.frames) != exp_frames || lane_start.chunk != cur_chunk) begin
+          fail("lane start payload");
+        end
+        if (exp_tile.size() != 0 || exp_win.size() != 0 || exp_pass.size() != 0
+            || exp_dw.size() != 0 || exp_post.size() != 0 || prm_reqs_seen != exp_layers || param_cmds_seen != exp_layers) begin
+          fail($sformatf(
+               "chunk ended with commands missing: tile %0d win %0d pass %0d post %0d prm %0d/%0d param %0d",
+               exp_tile.size(),
+               exp_win.size(),
+               exp_pass.size(),
+               exp_post.size(),
+               prm_reqs_seen,
+               exp_layers,
+               param_cmds_seen
+               ));
+        end
+        if (layers_done != exp_layers || consumed_seen != 1) begin
+          fail($sformatf(
+               "chunk ended with %0d layers done, %0d consumed", layers_done, consumed_seen));
+        end
+        if (chunk_errors == 0) begin
+          chunks_passed++;
+        end else begin
+          chunks_failed++;
+        end
+        chunk_active = 1'b0;
+      end
+    end
+  end
+
+  initial begin
+    errors           = 0;
+    last_empty_cycle = 0;
+    chunks_passed    = 0;
+    chunks_failed    = 0;
+    resets_done      = 0;
+    cycle            = 0;
+    last_progress    = 0;
+    wr_busy          = 0;
+    layers_done      = 0;
+    params_done      = 0;
+    chunk_active     = 1'b0;
+    in_valid         = 1'b0;
+    in_chunk         = '0;
+    ready_pct_wgt    = 50;
+    ready_pct_prm    = 50;
+    ready_pct_win    = 50;
+    ready_pct_pass   = 50;
+    ready_pct_post   = 50;
+    ready_pct_param  = 50;
+    ready_pct_lane   = 50;
+    ready_pct_dw     = 50;
+    ready_pct_empty  = 90;
+    dws_done         = 0;
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_info[s] = '0;
+      for (int l = 0; l < 32; l++) begin
+        programs[s][l] = '0;
+      end
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    for (int n = 0; n < NumChunks; n++) begin
+      offer_chunk(n, (n % 64) == 40);
+    end
+    while (chunk_active) begin
+      if (cycle - last_progress > Watchdog) begin
+        $fatal(1, "watchdog: last chunk never ended");
+      end
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+    if (!seq_idle) begin
+      fail("not idle after the last chunk");
+      chunks_failed++;
+    end
+
+    $display(
+        "checked %0d tiles, %0d windows, %0d passes, %0d posts, %0d depthwise, %0d depthwise waits",
+        total_tiles, total_wins, total_passes, total_posts, dws_total, dw_wait_cycles);
+    $display(
+        "%0d chunks reset in flight, %0d perf class checks, %0d depthwise before the previous layer ended",
+        resets_done, perf_checks, dws_early);
+    // Errors outside a checked chunk still fail the run
+    if (errors > 0 && chunks_failed == 0) chunks_failed = 1;
+    $display("%0d passed, %0d failed", chunks_passed, chunks_failed);
+    if (chunks_failed > 0) begin
+      $fatal(1, "tb_cgn_seq: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,559 @@
+// =============================================================================
+// cgn_seq.sv
+// Layer sequencer
+// =============================================================================
+
+module cgn_seq
+  import cgn_pkg::*;
+  import cgn_seq_pkg::*;
+#(
+  parameter cgn_cfg_t Cfg = CgnBuildCfg
+) (
+  input  logic                               clk_i,
+  input  logic                               rst_ni,
+  input  logic                               in_valid_i,
+  input  cgn_ctx_t                           in_chunk_i,
+  output logic                               in_ready_o,
+  output logic                               in_consumed_o,
+  input  cgn_slot_info_t                     slot_info_i       [Cfg.NumSlots],
+  output logic                               prog_req_valid_o,
+  output slot_id_t                           prog_req_slot_o,
+  output logic            [  LayerWidth-1:0] prog_req_layer_o,
+  input  logic                               prog_rsp_valid_i,
+  input  cgn_layer_t                         prog_rsp_i,
+  output logic                               wgt_req_valid_o,
+  output cgn_dma_req_t                       wgt_req_o,
+  input  logic                               wgt_req_ready_i,
+  output logic                               prm_req_valid_o,
+  output cgn_dma_req_t                       prm_req_o,
+  input  logic                               prm_req_ready_i,
+  output logic                               win_cmd_valid_o,
+  output cgn_win_cmd_t                       win_cmd_o,
+  input  logic                               win_cmd_ready_i,
+  input  logic                               spad_wr_empty_i,
+  output logic                               pass_valid_o,
+  output cgn_pass_cmd_t                      pass_o,
+  input  logic                               pass_ready_i,
+  input  logic                               mxu_idle_i,
+  output logic                               post_valid_o,
+  output cgn_post_cmd_t                      post_o,
+  input  logic                               post_ready_i,
+  input  logic                               post_done_i,
+  output logic                               param_valid_o,
+  output cgn_param_cmd_t                     param_o,
+  input  logic                               param_ready_i,
+  input  logic                               param_done_i,
+  output logic                               dw_valid_o,
+  output cgn_dw_cmd_t                        dw_o,
+  input  logic                               dw_ready_i,
+  input  logic                               dw_done_i,
+  // Posts and depthwise commands are tracked by their done pulses, so the idle flag is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic                               vpu_idle_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                               lane_req_valid_o,
+  output ctx_id_t                            lane_req_ctx_o,
+  input  logic                               lane_req_ready_i,
+  input  cgn_lane_gnt_t                      lane_gnt_i,
+  output logic            [Cfg.NumLanes-1:0] lane_start_valid_o,
+  output cgn_lane_start_t                    lane_start_o,
+  input  logic            [Cfg.NumLanes-1:0] lane_start_ready_i,
+  output logic            [             1:0] perf_class_o,
+  output logic                               perf_dw_wait_o,
+  output logic                               idle_o
+);
+
+  localparam int unsigned PostsInFlight = 8;
+  localparam int unsigned PostCntWidth = $clog2(PostsInFlight + 1);
+
+  typedef enum logic [1:0] {
+    ChunkIdle,
+    ChunkRun,
+    ChunkStart
+  } chunk_state_e;
+
+  chunk_state_e                        state_q;
+  cgn_ctx_t                            chunk_q;
+  logic            [LayerCntWidth-1:0] layers_q;
+  logic            [LayerCntWidth-1:0] layers_done_q;
+  logic            [ PostIdxWidth-1:0] posts_done_q;
+  logic            [ PostIdxWidth-1:0] posts_seen_q;
+  logic            [ PostIdxWidth-1:0] landed_q;
+  logic            [   DwCntWidth-1:0] dws_done_q;
+  logic            [   DwCntWidth-1:0] dws_seen_q;
+  logic            [   DwCntWidth-1:0] dws_landed_q;
+  logic            [LayerCntWidth-1:0] params_done_q;
+  logic                                consumed_q;
+
+  // Lane grant
+  logic                                lane_req_q;
+  logic                                gnt_valid_q;
+  logic            [    LaneWidth-1:0] lane_q;
+  logic                                bank_q;
+  logic            [   FrameWidth-1:0] frames_q;
+
+  // Parameter loader
+  logic                                prm_busy_q;
+  cgn_seq_param_t                      prm_q;
+  logic                                prm_req_sent_q;
+  logic                                prm_cmd_sent_q;
+  logic                                prm_gate;
+
+  // Window gate
+  logic                                win_gate_q;
+  logic                                win_release;
+
+  // Depthwise release
+  logic                                dw_gate_q;
+  logic                                dw_release;
+  logic                                dw_hazard_clear;
+  logic                                gen_dw_valid;
+  cgn_seq_dw_t                         gen_dw;
+  logic                                dw_lay_valid;
+  logic                                dw_lay_ready;
+  logic                                dwgen_busy;
+
+  // Performance class
+  cgn_perf_class_e                     perf_class_q;
+
+  // Chunk start and sub-units
+  logic                                chunk_fire;
+  logic                                setup_busy;
+  logic                                lay_valid;
+  cgn_seq_layer_t                      lay;
+  logic                                lay_ready;
+  logic                                setup_prm_valid;
+  cgn_seq_param_t                      setup_prm;
+  logic                                setup_prm_ready;
+  logic                                gen_busy;
+  logic                                final_start;
+
+  logic                                gen_win_valid;
+  cgn_seq_win_t                        gen_win;
+  logic                                gen_pass_valid;
+  cgn_seq_pass_t                       gen_pass;
+  logic                                gen_post_valid;
+  cgn_seq_post_t                       gen_post;
+  logic                                post_release;
+  logic                                post_fire;
+
+  // Post completion tracking
+  logic                                track_in_ready;
+  logic                                track_valid;
+  logic                                track_layer_end;
+  logic            [ PostCntWidth-1:0] track_count;
+  logic                                layer_finished;
+
+  assign chunk_fire = in_valid_i && in_ready_o;
+
+  // ---------------------------------------------------------------------------
+  // Layer setup
+  // ---------------------------------------------------------------------------
+  cgn_seq_setup #(
+    .Cfg(Cfg)
+  ) u_setup (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .start_i         (chunk_fire),
+    .slot_i          (in_chunk_i.slot),
+    .layers_i        (slot_info_i[in_chunk_i.slot].layers),
+    .samples_i       (in_chunk_i.samples),
+    .weight_addr_i   (slot_info_i[in_chunk_i.slot].weight_addr),
+    .busy_o          (setup_busy),
+    .prog_req_valid_o(prog_req_valid_o),
+    .prog_req_slot_o (prog_req_slot_o),
+    .prog_req_layer_o(prog_req_layer_o),
+    .prog_rsp_valid_i(prog_rsp_valid_i),
+    .prog_rsp_i      (prog_rsp_i),
+    .lay_valid_o     (lay_valid),
+    .lay_o           (lay),
+    .lay_ready_i     (lay_ready),
+    .dw_lay_valid_o  (dw_lay_valid),
+    .dw_lay_ready_i  (dw_lay_ready),
+    .prm_valid_o     (setup_prm_valid),
+    .prm_o           (setup_prm),
+    .prm_ready_i     (setup_prm_ready)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Loop nest and command queues
+  // ---------------------------------------------------------------------------
+  cgn_seq_gen #(
+    .Cfg(Cfg)
+  ) u_gen (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .chunk_start_i(chunk_fire),
+    .ctx_i        (chunk_q.ctx),
+    .lay_valid_i  (lay_valid),
+    .lay_i        (lay),
+    .lay_ready_o  (lay_ready),
+    .final_start_o(final_start),
+    .busy_o       (gen_busy),
+    .tile_valid_o (wgt_req_valid_o),
+    .tile_o       (wgt_req_o),
+    .tile_ready_i (wgt_req_ready_i),
+    .win_valid_o  (gen_win_valid),
+    .win_o        (gen_win),
+    .win_ready_i  (win_cmd_ready_i && win_release),
+    .pass_valid_o (gen_pass_valid),
+    .pass_o       (gen_pass),
+    .pass_ready_i (pass_ready_i),
+    .post_valid_o (gen_post_valid),
+    .post_o       (gen_post),
+    .post_ready_i (post_ready_i && post_release)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Depthwise loop
+  // ---------------------------------------------------------------------------
+  cgn_seq_dwgen u_dwgen (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ctx_i      (chunk_q.ctx),
+    .lay_valid_i(dw_lay_valid),
+    .lay_i      (lay),
+    .lay_ready_o(dw_lay_ready),
+    .busy_o     (dwgen_busy),
+    .dw_valid_o (gen_dw_valid),
+    .dw_o       (gen_dw),
+    .dw_ready_i (dw_ready_i && dw_release)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Landed writes
+  // ---------------------------------------------------------------------------
+  // A post or depthwise command has landed once wr_empty was seen high at least
+  // one cycle after its done count was registered. The post count starts at
+  // one for the chunk input, which lands at the first wr_empty of the chunk.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      posts_done_q <= '0;
+      posts_seen_q <= '0;
+      landed_q     <= '0;
+      dws_seen_q   <= '0;
+      dws_landed_q <= '0;
+    end else if (chunk_fire) begin
+      posts_done_q <= PostIdxWidth'(1);
+      posts_seen_q <= '0;
+      landed_q     <= '0;
+      dws_seen_q   <= '0;
+      dws_landed_q <= '0;
+    end else begin
+      if (post_done_i) begin
+        posts_done_q <= posts_done_q + 1'b1;
+      end
+      posts_seen_q <= posts_done_q;
+      dws_seen_q   <= dws_done_q;
+      if (spad_wr_empty_i) begin
+        landed_q     <= posts_seen_q;
+        dws_landed_q <= dws_seen_q;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Window release
+  // ---------------------------------------------------------------------------
+  // The first window of a layer waits until every post of the layers before it
+  // has landed, and the first window of a pointwise block until its depthwise
+  // output has. The needs only grow, so a released command stays valid.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_gate_q <= 1'b0;
+    end else if (win_cmd_valid_o && win_cmd_ready_i) begin
+      win_gate_q <= 1'b0;
+    end else begin
+      win_gate_q <= gen_win_valid && (landed_q >= gen_win.post_need)
+          && (dws_landed_q >= gen_win.dw_need);
+    end
+  end
+
+  assign win_release = !gen_win.gate || win_gate_q;
+  assign win_cmd_valid_o = gen_win_valid && win_release;
+  assign win_cmd_o = gen_win.cmd;
+
+  assign pass_valid_o = gen_pass_valid;
+  assign pass_o = gen_pass.cmd;
+
+  // ---------------------------------------------------------------------------
+  // Post release
+  // ---------------------------------------------------------------------------
+  assign post_release = (params_done_q > LayerCntWidth'(gen_post.layer))
+      && (!gen_post.cmd.final_layer || gnt_valid_q) && track_in_ready;
+  assign post_valid_o = gen_post_valid && post_release;
+  assign post_fire = post_valid_o && post_ready_i;
+
+  always_comb begin
+    post_o = gen_post.cmd;
+    if (gen_post.cmd.final_layer) begin
+      post_o.lane = lane_q;
+      post_o.bank = bank_q;
+    end
+  end
+
+  cgn_fifo #(
+    .T    (logic),
+    .Depth(PostsInFlight)
+  ) u_track_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (post_fire),
+    .in_ready_o (track_in_ready),
+    .in_data_i  (gen_post.cmd.layer_end),
+    .out_valid_o(track_valid),
+    .out_ready_i(post_done_i),
+    .out_data_o (track_layer_end),
+    .count_o    (track_count)
+  );
+
+  assign layer_finished = post_done_i && track_valid && track_layer_end;
+
+  // ---------------------------------------------------------------------------
+  // Depthwise release
+  // ---------------------------------------------------------------------------
+  // A depthwise command waits for its parameters and for the posts it depends
+  // on to land. Both only grow, so a released command stays valid.
+  assign dw_hazard_clear = (params_done_q > LayerCntWidth'(gen_dw.layer))
+      && (landed_q >= gen_dw.need);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dw_gate_q <= 1'b0;
+    end else if (dw_valid_o && dw_ready_i) begin
+      dw_gate_q <= 1'b0;
+    end else begin
+      dw_gate_q <= gen_dw_valid && dw_hazard_clear;
+    end
+  end
+
+  assign dw_release      = dw_gate_q;
+  assign dw_valid_o      = gen_dw_valid && dw_release;
+  assign dw_o            = gen_dw.cmd;
+
+  // ---------------------------------------------------------------------------
+  // Parameter loads
+  // ---------------------------------------------------------------------------
+  // A load into buffer (layer & 1) waits for every post of layer - 2, the last
+  // user of that buffer.
+  assign setup_prm_ready = !prm_busy_q;
+  assign prm_gate        = prm_busy_q && ({1'b0, prm_q.layer} <= layers_done_q + 1'b1);
+
+  assign prm_req_valid_o = prm_gate && !prm_req_sent_q;
+  assign prm_req_o.addr  = prm_q.addr;
+  assign prm_req_o.beats = BeatsWidth'(ParamBlockBytes / BeatBytes);
+  assign prm_req_o.ctx   = chunk_q.ctx;
+
+  assign param_valid_o   = prm_gate && !prm_cmd_sent_q;
+  assign param_o.pbuf    = prm_q.layer[0];
+  assign param_o.ctx     = chunk_q.ctx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prm_busy_q     <= 1'b0;
+      prm_q          <= '0;
+      prm_req_sent_q <= 1'b0;
+      prm_cmd_sent_q <= 1'b0;
+    end else if (!prm_busy_q) begin
+      if (setup_prm_valid) begin
+        prm_busy_q <= 1'b1;
+        prm_q      <= setup_prm;
+      end
+    end else begin
+      if (prm_req_valid_o && prm_req_ready_i) begin
+        prm_req_sent_q <= 1'b1;
+      end
+      if (param_valid_o && param_ready_i) begin
+        prm_cmd_sent_q <= 1'b1;
+      end
+      if ((prm_req_sent_q || (prm_req_valid_o && prm_req_ready_i))
+          && (prm_cmd_sent_q || (param_valid_o && param_ready_i))) begin
+        prm_busy_q     <= 1'b0;
+        prm_req_sent_q <= 1'b0;
+        prm_cmd_sent_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Chunk control
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ChunkIdle;
+      chunk_q       <= '0;
+      layers_q      <= '0;
+      layers_done_q <= '0;
+      dws_done_q    <= '0;
+      params_done_q <= '0;
+      consumed_q    <= 1'b0;
+      lane_req_q    <= 1'b0;
+      gnt_valid_q   <= 1'b0;
+      lane_q        <= '0;
+      bank_q        <= 1'b0;
+      frames_q      <= '0;
+    end else begin
+      consumed_q <= 1'b0;
+
+      if (param_done_i) begin
+        params_done_q <= params_done_q + 1'b1;
+      end
+      if (dw_done_i) begin
+        dws_done_q <= dws_done_q + 1'b1;
+      end
+      if (layer_finished) begin
+        layers_done_q <= layers_done_q + 1'b1;
+        consumed_q    <= (layers_done_q == '0);
+      end
+
+      if (final_start) begin
+        lane_req_q <= 1'b1;
+        frames_q   <= FrameWidth'(lay.t_out);
+      end else if (lane_req_valid_o && lane_req_ready_i) begin
+        lane_req_q  <= 1'b0;
+        gnt_valid_q <= 1'b1;
+        lane_q      <= lane_gnt_i.lane;
+        bank_q      <= lane_gnt_i.bank;
+      end
+
+      unique case (state_q)
+        ChunkIdle: begin
+          if (chunk_fire) begin
+            state_q       <= ChunkRun;
+            chunk_q       <= in_chunk_i;
+            layers_q      <= slot_info_i[in_chunk_i.slot].layers;
+            layers_done_q <= '0;
+            dws_done_q    <= '0;
+            params_done_q <= '0;
+            gnt_valid_q   <= 1'b0;
+          end
+        end
+        ChunkRun: begin
+          if (layers_done_q == layers_q) begin
+            state_q <= ChunkStart;
+          end
+        end
+        ChunkStart: begin
+          if (lane_start_ready_i[lane_q]) begin
+            state_q     <= ChunkIdle;
+            gnt_valid_q <= 1'b0;
+          end
+        end
+        default: state_q <= ChunkIdle;
+      endcase
+    end
+  end
+
+  assign in_ready_o       = (state_q == ChunkIdle);
+  assign in_consumed_o    = consumed_q;
+
+  assign lane_req_valid_o = lane_req_q;
+  assign lane_req_ctx_o   = chunk_q.ctx;
+
+  always_comb begin
+    lane_start_valid_o         = '0;
+    lane_start_valid_o[lane_q] = (state_q == ChunkStart);
+  end
+
+  assign lane_start_o.chunk  = chunk_q;
+  assign lane_start_o.bank   = bank_q;
+  assign lane_start_o.frames = frames_q;
+
+  // ---------------------------------------------------------------------------
+  // Status
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_class_q <= PerfOther;
+    end else if (pass_valid_o && pass_ready_i) begin
+      perf_class_q <= gen_pass.perf_class;
+    end
+  end
+
+  assign perf_class_o   = mxu_idle_i ? PerfOther : perf_class_q;
+  assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate && (dws_done_q < gen_win.dw_need);
+  assign idle_o         = (state_q == ChunkIdle);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_win_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    win_cmd_valid_o && !win_cmd_ready_i |=> win_cmd_valid_o && $stable(
+      win_cmd_o
+  ));
+
+  a_post_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post_valid_o && !post_ready_i |=> post_valid_o && $stable(
+      post_o
+  ));
+
+  a_prm_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prm_req_valid_o && !prm_req_ready_i |=> prm_req_valid_o && $stable(
+      prm_req_o
+  ));
+
+  a_param_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    param_valid_o && !param_ready_i |=> param_valid_o && $stable(
+      param_o
+  ));
+
+  a_lane_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lane_req_valid_o && !lane_req_ready_i |=> lane_req_valid_o && $stable(
+      lane_req_ctx_o
+  ));
+
+  a_lane_start_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (|lane_start_valid_o) && !(|(lane_start_valid_o & lane_start_ready_i))
+    |=> $stable(
+      lane_start_valid_o
+  ) && $stable(
+      lane_start_o
+  ));
+
+  a_post_done_tracked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) post_done_i |-> track_valid);
+
+  a_param_done_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    param_done_i |-> params_done_q < layers_q);
+
+  a_chunk_only_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    chunk_fire |-> !setup_busy && !gen_busy && !dwgen_busy && !prm_busy_q && track_count == '0);
+
+  a_no_layer_work_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == ChunkIdle |-> !wgt_req_valid_o && !win_cmd_valid_o && !pass_valid_o && !post_valid_o
+        && !dw_valid_o);
+
+  a_final_post_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post_valid_o && post_o.final_layer |-> gnt_valid_q);
+
+  a_win_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    win_cmd_valid_o && gen_win.gate |-> landed_q >= gen_win.post_need
+        && dws_landed_q >= gen_win.dw_need);
+
+  a_dw_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dw_valid_o |-> landed_q >= gen_dw.need);
+
+  a_dw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dw_valid_o && !dw_ready_i |=> dw_valid_o && $stable(
+      dw_o
+  ));
+
+  a_dw_done_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != ChunkIdle || !dw_done_i);
+`endif
+
+endmodule

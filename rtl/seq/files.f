@@ -1,0 +1,6 @@
+rtl/seq/cgn_seq_pkg.sv
+rtl/seq/cgn_seq_div.sv
+rtl/seq/cgn_seq_setup.sv
+rtl/seq/cgn_seq_gen.sv
+rtl/seq/cgn_seq_dwgen.sv
+rtl/seq/cgn_seq.sv
