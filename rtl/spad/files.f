@@ -1,0 +1,2 @@
+rtl/spad/cgn_spad_win.sv
+rtl/spad/cgn_spad.sv
