@@ -178,7 +178,7 @@ Bit    Name            Set when
 2      FATAL           A completion write received an error response
 3      SLOT_DONE       A LOAD or VERIFY has ended, whatever its result
 4      SLOT_REFUSED    A slot command was refused
-5      SLOT_EMPTY      A RETIRE or ERASE has brought a slot to EMPTY
+5      SLOT_EMPTY      A RETIRE or ERASE has left a slot EMPTY (also an ERASE of an EMPTY slot)
 =====  ==============  =================================================================
 
 An event in the same cycle as a write of 1 to its flag leaves the flag set.
@@ -348,12 +348,12 @@ counts in CMD_REFUSED and raises SLOT_REFUSED.
 Code   Result    Meaning
 =====  ========  ===========================================================
 0      OK        Accepted
-1      REFUSED   The slot's state does not accept the command
+1      REFUSED   The slot's state does not accept the command, or the command code is unknown
 2      BUSY      A LOAD or VERIFY of any slot is running (LOAD, VERIFY only)
-3      RANGE     Slot number at or above NumSlots, or unknown command code
+3      RANGE     Slot number at or above NumSlots
 =====  ========  ===========================================================
 
-One LOAD or VERIFY runs at a time. ACTIVATE, RETIRE and ERASE never wait for it. A slot in VALID or RETIRING is never
+RANGE is checked first, then REFUSED, then BUSY. One LOAD or VERIFY runs at a time. ACTIVATE, RETIRE and ERASE never wait for it. A slot in VALID or RETIRING is never
 written, so a chunk that holds a reference sees one unchanging slot. The load results reported in SLOT_STATUS are
 0 none, 1 running, 2 OK, 3 BUS, 4 CRC, 5 PROGRAM and 6 ABORTED. SLOT_DONE is raised when a LOAD or VERIFY ends. A
 failed LOAD or VERIFY leaves the slot in LOADING, unverified, and a VERIFY is refused until a LOAD has ended OK.

@@ -1,0 +1,912 @@
+// =============================================================================
+// tb_cgn_mtab.sv
+// Unit testbench for the model table
+// =============================================================================
+
+module tb_cgn_mtab;
+  import cgn_pkg::*;
+
+`ifdef TB_PNR_CFG
+  localparam cgn_cfg_t Cfg = CgnPnrCfg;
+`else
+  localparam cgn_cfg_t Cfg = CgnDefaultCfg;
+`endif
+
+  localparam int unsigned NumSlots = Cfg.NumSlots;
+  localparam int unsigned NumLanes = Cfg.NumLanes;
+  localparam int unsigned Dim = Cfg.ArrayDim;
+  localparam int unsigned MaxLayers = Cfg.MaxLayers;
+  localparam int unsigned RobDepth = Cfg.RobDepth;
+  localparam longint StagingBase = longint'(Cfg.SpadBytes) - 6144 - longint'(Cfg.RawAreas) * 10240;
+  localparam int unsigned ImageBeats = 41;
+  localparam int unsigned RunCycles = 150000;
+  localparam int unsigned Watchdog = 400000;
+  localparam int unsigned MaxPrint = 20;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  logic                              clk;
+  logic                              rst_n;
+
+  logic                              slot_cmd_valid;
+  cgn_slot_cmd_e                     slot_cmd_op;
+  logic             [           7:0] slot_cmd_slot;
+  dram_addr_t                        slot_cmd_addr;
+  logic                              slot_cmd_rsp_valid;
+  cgn_cmd_result_e                   slot_cmd_rsp;
+  cgn_load_result_e                  slot_load_result   [NumSlots];
+  logic             [    CtxWidth:0] slot_refs          [NumSlots];
+  logic                              load_busy;
+  logic                              evt_slot_done;
+  logic                              evt_slot_empty;
+  cgn_slot_info_t                    slot_info          [NumSlots];
+  logic             [  NumSlots-1:0] slot_ok;
+  logic                              acq_valid;
+  slot_id_t                          acq_slot;
+  logic                              rel_valid;
+  slot_id_t                          rel_slot;
+  logic                              load_req_valid;
+  cgn_dma_req_t                      load_req;
+  logic                              load_req_ready;
+  logic                              load_rsp_valid;
+  cgn_dma_rdata_t                    load_rsp;
+  logic                              load_rsp_ready;
+  logic                              prog_req_valid;
+  slot_id_t                          prog_req_slot;
+  logic             [LayerWidth-1:0] prog_req_layer;
+  logic                              prog_rsp_valid;
+  cgn_layer_t                        prog_rsp;
+  logic             [  NumLanes-1:0] qual_req_valid;
+  slot_id_t                          qual_req_slot      [NumLanes];
+  logic             [           7:0] qual_req_index     [NumLanes];
+  logic             [           7:0] qual_rsp           [NumLanes];
+
+  cgn_mtab #(
+    .Cfg(Cfg)
+  ) u_dut (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .slot_cmd_valid_i    (slot_cmd_valid),
+    .slot_cmd_op_i       (slot_cmd_op),
+    .slot_cmd_slot_i     (slot_cmd_slot),
+    .slot_cmd_addr_i     (slot_cmd_addr),
+    .slot_cmd_rsp_valid_o(slot_cmd_rsp_valid),
+    .slot_cmd_rsp_o      (slot_cmd_rsp),
+    .slot_load_result_o  (slot_load_result),
+    .slot_refs_o         (slot_refs),
+    .load_busy_o         (load_busy),
+    .evt_slot_done_o     (evt_slot_done),
+    .evt_slot_empty_o    (evt_slot_empty),
+    .slot_info_o         (slot_info),
+    .slot_ok_o           (slot_ok),
+    .acq_valid_i         (acq_valid),
+    .acq_slot_i          (acq_slot),
+    .rel_valid_i         (rel_valid),
+    .rel_slot_i          (rel_slot),
+    .load_req_valid_o    (load_req_valid),
+    .load_req_o          (load_req),
+    .load_req_ready_i    (load_req_ready),
+    .load_rsp_valid_i    (load_rsp_valid),
+    .load_rsp_i          (load_rsp),
+    .load_rsp_ready_o    (load_rsp_ready),
+    .prog_req_valid_i    (prog_req_valid),
+    .prog_req_slot_i     (prog_req_slot),
+    .prog_req_layer_i    (prog_req_layer),
+    .prog_rsp_valid_o    (prog_rsp_valid),
+    .prog_rsp_o          (prog_rsp),
+    .qual_req_valid_i    (qual_req_valid),
+    .qual_req_slot_i     (qual_req_slot),
+    .qual_req_index_i    (qual_req_index),
+    .qual_rsp_o          (qual_rsp)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard counters
+  // ---------------------------------------------------------------------------
+  int unsigned passed;
+  int unsigned failed;
+  longint      cycle;
+
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= MaxPrint) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // DRAM with error injection, 32-byte beats
+  // ---------------------------------------------------------------------------
+  bit [255:0] mem[longint];
+  bit         bad[longint];
+
+  function automatic bit [255:0] read_beat(longint addr);
+    longint idx = addr >> 5;
+    return mem.exists(idx) ? mem[idx] : '0;
+  endfunction
+
+  function automatic bit range_bad(longint addr, longint beats);
+    for (longint b = 0; b < beats; b++) begin
+      if (bad.exists((addr >> 5) + b)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // CRC-32, bit at a time
+  // ---------------------------------------------------------------------------
+  function automatic bit [31:0] crc_byte(bit [31:0] crc, bit [7:0] data);
+    crc ^= 32'(data);
+    for (int i = 0; i < 8; i++) begin
+      crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    return crc;
+  endfunction
+
+  function automatic bit [31:0] crc_beats(longint addr, longint beats);
+    bit [ 31:0] crc = '1;
+    bit [255:0] word;
+    for (longint b = 0; b < beats; b++) begin
+      word = read_beat(addr + 32 * b);
+      for (int i = 0; i < 32; i++) crc = crc_byte(crc, word[8*i+:8]);
+    end
+    return ~crc;
+  endfunction
+
+  // The reference model works in int arithmetic on the narrower fields of the
+  // block and indexes slot arrays with ints
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Model images
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint    addr;
+    longint    weight_addr;
+    longint    weight_bytes;
+    int        layers;
+    bit [15:0] input_scale;
+    bit        prog_ok;
+    bit        crc_ok;
+    int        max_samples;
+  } image_t;
+
+  image_t image[$];
+  longint image_next;
+  longint weight_next;
+
+  function automatic longint fm_bytes(int channels, longint steps);
+    if (channels >= Dim)
+      return longint'((channels + int'(Dim) - 1) / int'(Dim)) * longint'(Dim) * steps;
+    return ((longint'(channels) * steps + longint'(Dim) - 1) / longint'(Dim)) * longint'(Dim);
+  endfunction
+
+  function automatic longint row_bytes(int channels);
+    if (channels >= Dim) return longint'((channels + int'(Dim) - 1) / int'(Dim)) * longint'(Dim);
+    return longint'(channels);
+  endfunction
+
+  // Program rules, written out from the model image definition
+  function automatic bit program_ok(longint addr, output int max_samples);
+    cgn_model_hdr_t hdr = cgn_model_hdr_t'(read_beat(addr));
+    cgn_layer_t     rec;
+    longint         steps_in;
+    longint         steps_out;
+    longint         product;
+    int             prev_cout;
+    bit             ok = 1'b1;
+    bit             first;
+    bit             last;
+    int             layers = hdr.layers;
+
+    max_samples = 0;
+    if (hdr.magic != 32'h314E_4743) ok = 1'b0;
+    if (hdr.array_dim != 8'(Dim)) ok = 1'b0;
+    if (layers < 1 || layers > MaxLayers) return 1'b0;
+    if (hdr.weight_bytes % 32 != 0) ok = 1'b0;
+    if (hdr.weight_addr % 32 != 0) ok = 1'b0;
+
+    steps_in  = Cfg.MaxSamples;
+    product   = 1;
+    prev_cout = 0;
+    for (int l = 0; l < layers; l++) begin
+      int k, s, d, p, cin, cout;
+      rec = cgn_layer_t'(read_beat(addr + 32 + 32 * l));
+      first = (l == 0);
+      last = (l == layers - 1);
+      k = rec.kernel;
+      s = rec.stride;
+      d = rec.dilation;
+      p = rec.pad;
+      cin = rec.cin;
+      cout = rec.cout;
+      if (rec.op > 1) ok = 1'b0;
+      if (rec.act > 2) ok = 1'b0;
+      if (k < 1 || k > 15) ok = 1'b0;
+      if (s < 1 || s > 6) ok = 1'b0;
+      if (d < 1 || d > 8) ok = 1'b0;
+      if (cin < 1 || cin > 256 || cout < 1 || cout > 256) ok = 1'b0;
+      if (p > (k - 1) * d) ok = 1'b0;
+      if (first && cin != 1) ok = 1'b0;
+      if (!first && cin != prev_cout) ok = 1'b0;
+      if (last && cout != 5) ok = 1'b0;
+      if (rec.op == 1) begin
+        int dk = rec.dw_kernel;
+        int dd = rec.dw_dilation;
+        if (dk < 1 || dk > 15 || dd < 1 || dd > 8) ok = 1'b0;
+        if (rec.dw_pad > (dk - 1) * dd) ok = 1'b0;
+        if (k != 1 || s != 1 || d != 1 || p != 0) ok = 1'b0;
+      end
+      if (rec.residual && cout < Dim) ok = 1'b0;
+      if (s < 1) s = 1;
+      steps_out = (steps_in + s - 1) / s;
+      product   = product * s;
+      if (product > 100000) product = 100000;
+
+      if (!first) begin
+        if (rec.in_base % Dim != 0) ok = 1'b0;
+        if (rec.in_base + fm_bytes(cin, steps_in) > StagingBase) ok = 1'b0;
+      end
+      if (!last) begin
+        if (rec.out_base % Dim != 0) ok = 1'b0;
+        if (rec.out_base + fm_bytes(cout, steps_out) > StagingBase) ok = 1'b0;
+        if (rec.residual) begin
+          if (rec.res_base % Dim != 0) ok = 1'b0;
+          if (rec.res_base + fm_bytes(cout, steps_out) > StagingBase) ok = 1'b0;
+        end
+      end
+      if (rec.op == 1) begin
+        if (rec.dw_base % Dim != 0) ok = 1'b0;
+        if (rec.dw_base + 2 * Cfg.AccDepth * row_bytes(cin) > StagingBase) ok = 1'b0;
+      end
+      prev_cout = cout;
+      steps_in  = steps_out;
+    end
+    max_samples = (product * Cfg.MaxFrames < Cfg.MaxSamples) ? int'(product * Cfg.MaxFrames)
+                                                              : int'(Cfg.MaxSamples);
+    return ok;
+  endfunction
+
+  function automatic longint rand_base(longint size);
+    int unsigned pick = $urandom_range(0, 9);
+    longint      room;
+    if (pick < 4) return 0;
+    room = StagingBase - size;
+    if (room < 0) return 0;
+    if (pick < 7) return ((longint'($urandom) % (room / Dim + 1)) * Dim);
+    if (pick < 9) return (room / Dim) * Dim;
+    return (room / Dim) * Dim + Dim;
+  endfunction
+
+  // Mostly legal programs, with one field broken in a quarter of the images
+  function automatic int build_image();
+    image_t img;
+    cgn_model_hdr_t hdr;
+    cgn_layer_t rec;
+    bit [255:0] word;
+    int layers = $urandom_range(1, 6);
+    int cin = 1;
+    longint steps = Cfg.MaxSamples;
+    int fault_roll = $urandom_range(0, 9);
+    int fault = (fault_roll < 2) ? $urandom_range(
+      1, 14
+    ) : (fault_roll < 4) ? $urandom_range(
+      15, 16
+    ) : 0;
+    int fault_layer = $urandom_range(0, layers - 1);
+    longint weight_beats = $urandom_range(0, 160);
+    bit [31:0] crc;
+
+    img.addr         = image_next + 32 * $urandom_range(0, 200);
+    image_next       = img.addr + 2048;
+    img.weight_addr  = weight_next + 32 * $urandom_range(0, 200);
+    img.weight_bytes = 32 * weight_beats;
+    weight_next      = img.weight_addr + img.weight_bytes + 4096;
+    img.layers       = layers;
+    img.input_scale  = 16'($urandom);
+
+    // layer records
+    for (int l = 0; l < 32; l++) begin
+      rec = cgn_layer_t'({
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      });
+      if (l < layers) begin
+        bit last = (l == layers - 1);
+        int k, s, d, cout;
+        rec.op = (!last && $urandom_range(0, 3) == 0) ? OpDwpw : OpConv;
+        rec.act = cgn_act_e'($urandom_range(0, 2));
+        rec.cin = 9'(cin);
+        cout = last ?
+          5 : ($urandom_range(0, 9) == 0 ? $urandom_range(129, 256) : $urandom_range(1, 128));
+        rec.cout = 9'(cout);
+        if (rec.op == OpDwpw) begin
+          k               = 1;
+          s               = 1;
+          d               = 1;
+          rec.pad         = 0;
+          rec.dw_kernel   = 4'($urandom_range(1, 15));
+          rec.dw_dilation = 4'($urandom_range(1, 8));
+          rec.dw_pad      = 8'($urandom_range(0, (rec.dw_kernel - 1) * rec.dw_dilation));
+        end else begin
+          k = $urandom_range(1, 15);
+          s = $urandom_range(1, 3);
+          d = $urandom_range(1, 8);
+          rec.pad = 8'($urandom_range(0, (k - 1) * d));
+        end
+        rec.kernel   = 4'(k);
+        rec.stride   = 3'(s);
+        rec.dilation = 4'(d);
+        rec.residual = (cout >= Dim) && ($urandom_range(0, 2) == 0);
+        steps        = (steps + s - 1) / s;
+        rec.in_base  = 20'(rand_base(fm_bytes(cin, steps * s)));
+        rec.out_base = 20'(rand_base(fm_bytes(cout, steps)));
+        rec.res_base = 20'(rand_base(fm_bytes(cout, steps)));
+        rec.dw_base  = 20'(rand_base(2 * Cfg.AccDepth * row_bytes(cin)));
+        if (l == fault_layer) begin
+          unique case (fault)
+            1:  rec.kernel = 0;
+            2:  rec.stride = 3'd7;
+            3:  rec.dilation = 4'd9;
+            4:  rec.cin = rec.cin + 9'd1;
+            5:  rec.cout = last ? 9'd6 : 9'd0;
+            6:  rec.pad = 8'((k - 1) * d + 1);
+            7:  rec.op = cgn_op_e'(2'd2);
+            8:  rec.act = cgn_act_e'(2'd3);
+            9: begin
+              rec.residual = 1'b1;
+              if (rec.cout >= 9'(Dim)) rec.cout = 9'(Dim - 1);
+            end
+            10: rec.out_base = rec.out_base | 20'(Dim / 2);
+            11: rec.op = OpDwpw;
+            default: begin
+            end
+          endcase
+        end
+        cin = cout;
+      end
+      mem[(img.addr+32+32*l)>>5] = 256'(rec);
+    end
+
+    // quality table
+    for (int b = 0; b < 8; b++) begin
+      mem[(img.addr+1056+32*b)>>5] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+    end
+
+    // weights
+    for (longint b = 0; b < weight_beats; b++) begin
+      mem[(img.weight_addr>>5)+b] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+    end
+
+    // header
+    crc = '1;
+    for (int l = 0; l < layers; l++) begin
+      word = read_beat(img.addr + 32 + 32 * l);
+      for (int i = 0; i < 32; i++) crc = crc_byte(crc, word[8*i+:8]);
+    end
+    for (int b = 0; b < 8; b++) begin
+      word = read_beat(img.addr + 1056 + 32 * b);
+      for (int i = 0; i < 32; i++) crc = crc_byte(crc, word[8*i+:8]);
+    end
+    hdr = '0;
+    hdr.magic = (fault == 12) ? 32'h314E_4744 : 32'h314E_4743;
+    hdr.layers = (fault == 13) ? 8'(($urandom_range(0, 1) != 0) ? 0 : MaxLayers + 1) : 8'(layers);
+    hdr.array_dim = (fault == 14) ? 8'(Dim / 2) : 8'(Dim);
+    hdr.input_scale = img.input_scale;
+    hdr.prog_crc = ~crc ^ ((fault == 15) ? 32'h1 : 32'h0);
+    hdr.weight_crc = crc_beats(img.weight_addr, weight_beats) ^ ((fault == 16) ? 32'h8000 : 32'h0);
+    hdr.weight_bytes = 32'(img.weight_bytes);
+    hdr.weight_addr = 64'(img.weight_addr);
+    mem[img.addr>>5] = 256'(hdr);
+
+    img.prog_ok = program_ok(img.addr, img.max_samples);
+    img.crc_ok = (fault != 15) && (fault != 16);
+
+    // occasional bad beats in the image or the weights
+    if ($urandom_range(0, 9) == 0) bad[(img.addr>>5)+$urandom_range(0, ImageBeats-1)] = 1'b1;
+    if (weight_beats != 0 && $urandom_range(0, 7) == 0) begin
+      bad[(img.weight_addr>>5)+$urandom_range(0, int'(weight_beats)-1)] = 1'b1;
+    end
+
+    image.push_back(img);
+    return image.size() - 1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the slots
+  // ---------------------------------------------------------------------------
+  cgn_slot_state_e  m_state        [NumSlots];
+  bit               m_verified     [NumSlots];
+  bit               m_loaded       [NumSlots];
+  cgn_load_result_e m_result       [NumSlots];
+  int               m_refs         [NumSlots];
+  int               m_image        [NumSlots];
+  int               m_pending_image[NumSlots];
+  bit               m_eng_busy;
+  bit               m_eng_verify;
+  int               m_eng_slot;
+  bit               m_eng_abort;
+  cgn_load_result_e m_eng_expect;
+  cgn_cmd_result_e  m_rsp_expect;
+  bit               m_rsp_pending;
+  bit               m_empty_expect;
+
+  int unsigned      n_result       [       8];
+  int unsigned      n_cmd          [       4];
+  int unsigned      n_empty;
+  int unsigned      n_prog_reads;
+  int unsigned      n_qual_reads;
+
+  function automatic void model_reset();
+    for (int s = 0; s < NumSlots; s++) begin
+      m_state[s]         = SlotEmpty;
+      m_verified[s]      = 1'b0;
+      m_loaded[s]        = 1'b0;
+      m_result[s]        = LoadResultNone;
+      m_refs[s]          = 0;
+      m_image[s]         = -1;
+      m_pending_image[s] = -1;
+    end
+    m_eng_busy     = 1'b0;
+    m_eng_abort    = 1'b0;
+    m_rsp_pending  = 1'b0;
+    m_empty_expect = 1'b0;
+  endfunction
+
+  function automatic void model_done();
+    cgn_load_result_e r = m_eng_abort ? LoadResultAborted : m_eng_expect;
+    m_result[m_eng_slot] = r;
+    n_result[r]++;
+    if (r == LoadResultOk) begin
+      if (m_eng_verify) m_verified[m_eng_slot] = 1'b1;
+      else begin
+        m_loaded[m_eng_slot] = 1'b1;
+        m_image[m_eng_slot]  = m_pending_image[m_eng_slot];
+      end
+    end
+    m_eng_busy = 1'b0;
+  endfunction
+
+  // One cycle of commands and references, in the order the block applies them
+  function automatic void model_step(bit cmd_valid, cgn_slot_cmd_e op, int slot, int img, bit acq,
+                                     int acq_s, bit rel, int rel_s);
+    cgn_cmd_result_e res = CmdResultRefused;
+    bit              took_empty = 1'b0;
+
+    if (acq) m_refs[acq_s]++;
+    if (rel) m_refs[rel_s]--;
+
+    if (cmd_valid) begin
+      if (slot >= NumSlots) begin
+        res = CmdResultRange;
+      end else begin
+        unique case (op)
+          SlotCmdLoad:
+          if (m_state[slot] == SlotEmpty) res = m_eng_busy ? CmdResultBusy : CmdResultOk;
+          SlotCmdVerify: begin
+            if (m_state[slot] == SlotLoading && m_loaded[slot]) begin
+              res = m_eng_busy ? CmdResultBusy : CmdResultOk;
+            end
+          end
+          SlotCmdActivate: if (m_state[slot] == SlotLoading && m_verified[slot]) res = CmdResultOk;
+          SlotCmdRetire: if (m_state[slot] == SlotValid) res = CmdResultOk;
+          SlotCmdErase: res = CmdResultOk;
+          default: res = CmdResultRefused;
+        endcase
+      end
+      n_cmd[res]++;
+      m_rsp_expect  = res;
+      m_rsp_pending = 1'b1;
+
+      if (res == CmdResultOk) begin
+        unique case (op)
+          SlotCmdLoad: begin
+            image_t im = image[img];
+            m_state[slot]    = SlotLoading;
+            m_verified[slot] = 1'b0;
+            m_loaded[slot]   = 1'b0;
+            m_result[slot]   = LoadResultRunning;
+            m_pending_image[slot] = img;
+            m_eng_busy   = 1'b1;
+            m_eng_verify = 1'b0;
+            m_eng_slot   = slot;
+            m_eng_abort  = 1'b0;
+            m_eng_expect = range_bad(im.addr, ImageBeats) ? LoadResultBus : LoadResultOk;
+          end
+          SlotCmdVerify: begin
+            image_t im = image[m_image[slot]];
+            m_verified[slot] = 1'b0;
+            m_result[slot] = LoadResultRunning;
+            m_eng_busy = 1'b1;
+            m_eng_verify = 1'b1;
+            m_eng_slot = slot;
+            m_eng_abort = 1'b0;
+            if (!im.prog_ok) m_eng_expect = LoadResultProgram;
+            else if (range_bad(im.weight_addr, im.weight_bytes / 32)) m_eng_expect = LoadResultBus;
+            else if (!im.crc_ok) m_eng_expect = LoadResultCrc;
+            else m_eng_expect = LoadResultOk;
+          end
+          SlotCmdActivate: m_state[slot] = SlotValid;
+          SlotCmdRetire, SlotCmdErase: begin
+            if (op == SlotCmdErase && m_eng_busy && m_eng_slot == slot) m_eng_abort = 1'b1;
+            m_verified[slot] = 1'b0;
+            m_loaded[slot]   = 1'b0;
+            if (m_refs[slot] == 0) begin
+              m_state[slot] = SlotEmpty;
+              took_empty = 1'b1;
+            end else begin
+              m_state[slot] = SlotRetiring;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+
+    for (int s = 0; s < NumSlots; s++) begin
+      if (m_state[s] == SlotRetiring && m_refs[s] == 0) begin
+        m_state[s] = SlotEmpty;
+        took_empty = 1'b1;
+      end
+    end
+    m_empty_expect = took_empty;
+    if (took_empty) n_empty++;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Load client model: random ready, latency and gaps
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint addr;
+    int     beats;
+    bit     err;
+    longint ready_at;
+  } burst_t;
+
+  burst_t        bursts       [       $];
+  int            beat_pos;
+  int            outstanding;
+  bit            rsp_shown;
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and checks
+  // ---------------------------------------------------------------------------
+  bit            d_cmd_valid;
+  cgn_slot_cmd_e d_cmd_op;
+  int            d_cmd_slot;
+  int            d_cmd_image;
+  bit            d_acq;
+  int            d_acq_slot;
+  bit            d_rel;
+  int            d_rel_slot;
+  bit            prog_pending;
+  int            prog_slot_q;
+  int            prog_layer_q;
+  bit            qual_pending [NumLanes];
+  int            qual_slot_q  [NumLanes];
+  int            qual_index_q [NumLanes];
+  bit            quiet;
+  bit            force_cmd;
+
+  function automatic void pick_command();
+    int s = $urandom_range(0, NumSlots - 1);
+    int roll = $urandom_range(0, 99);
+    d_cmd_valid = 1'b1;
+    d_cmd_slot  = s;
+    d_cmd_image = -1;
+    if (roll < 8) begin
+      d_cmd_op   = cgn_slot_cmd_e'($urandom_range(0, 7));
+      d_cmd_slot = ($urandom_range(0, 3) == 0) ? $urandom_range(NumSlots, 255) : s;
+    end else if (roll < 10) begin
+      d_cmd_op = SlotCmdErase;
+    end else begin
+      unique case (m_state[s])
+        SlotEmpty: d_cmd_op = SlotCmdLoad;
+        SlotLoading: begin
+          if (m_verified[s]) d_cmd_op = SlotCmdActivate;
+          else if (m_loaded[s] && m_result[s] != LoadResultRunning && roll < 80)
+            d_cmd_op = SlotCmdVerify;
+          else if (roll < 90) d_cmd_op = SlotCmdVerify;
+          else d_cmd_op = SlotCmdErase;
+        end
+        SlotValid: d_cmd_op = (roll < 25) ? SlotCmdRetire : SlotCmdActivate;
+        default:   d_cmd_op = SlotCmdRetire;
+      endcase
+    end
+    if (d_cmd_op == SlotCmdLoad) begin
+      d_cmd_image = build_image();
+    end
+  endfunction
+
+  function automatic int total_refs();
+    int t = 0;
+    for (int s = 0; s < NumSlots; s++) t += m_refs[s];
+    return t;
+  endfunction
+
+  task automatic drive_idle();
+    slot_cmd_valid = 1'b0;
+    slot_cmd_op    = SlotCmdNone;
+    slot_cmd_slot  = '0;
+    slot_cmd_addr  = '0;
+    acq_valid      = 1'b0;
+    acq_slot       = '0;
+    rel_valid      = 1'b0;
+    rel_slot       = '0;
+    prog_req_valid = 1'b0;
+    prog_req_slot  = '0;
+    prog_req_layer = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      qual_req_valid[l] = 1'b0;
+      qual_req_slot[l]  = '0;
+      qual_req_index[l] = '0;
+    end
+    load_req_ready = 1'b0;
+    load_rsp_valid = 1'b0;
+    load_rsp       = '0;
+    d_cmd_valid    = 1'b0;
+    d_acq          = 1'b0;
+    d_rel          = 1'b0;
+  endtask
+
+  // Inputs change after the falling edge; the same-cycle slot view is read
+  // after the command settles, as the command unit does.
+  task automatic drive_cycle();
+    drive_idle();
+    if (!quiet && (force_cmd || $urandom_range(0, 5) == 0)) begin
+      force_cmd = 1'b0;
+      pick_command();
+      slot_cmd_valid = 1'b1;
+      slot_cmd_op = d_cmd_op;
+      slot_cmd_slot = 8'(d_cmd_slot);
+      slot_cmd_addr  = (d_cmd_image >= 0) ? dram_addr_t'(image[d_cmd_image].addr)
+                                          : dram_addr_t'({$urandom, $urandom}) << 5;
+    end
+
+    #1;
+    if (!quiet && $urandom_range(0, 3) == 0 && total_refs() < RobDepth) begin
+      int s = $urandom_range(0, NumSlots - 1);
+      if (slot_ok[s]) begin
+        d_acq      = 1'b1;
+        d_acq_slot = s;
+        acq_valid  = 1'b1;
+        acq_slot   = slot_id_t'(s);
+      end
+    end
+    if ($urandom_range(0, quiet ? 1 : 4) == 0) begin
+      int s = $urandom_range(0, NumSlots - 1);
+      if (m_refs[s] > 0) begin
+        d_rel      = 1'b1;
+        d_rel_slot = s;
+        rel_valid  = 1'b1;
+        rel_slot   = slot_id_t'(s);
+      end
+    end
+
+    // program and quality reads of slots held by chunks
+    if ($urandom_range(0, 2) == 0) begin
+      int s = $urandom_range(0, NumSlots - 1);
+      if (m_refs[s] > 0) begin
+        prog_req_valid = 1'b1;
+        prog_req_slot  = slot_id_t'(s);
+        prog_req_layer = LayerWidth'($urandom_range(0, MaxLayers - 1));
+      end
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      int s = $urandom_range(0, NumSlots - 1);
+      if ($urandom_range(0, 1) == 0 && m_refs[s] > 0) begin
+        qual_req_valid[l] = 1'b1;
+        qual_req_slot[l]  = slot_id_t'(s);
+        qual_req_index[l] = 8'($urandom);
+      end
+    end
+
+    // load client
+    load_req_ready = ($urandom_range(0, 2) != 0);
+    if (bursts.size() != 0 && bursts[0].ready_at <= cycle && (rsp_shown || $urandom_range(
+        0, 3
+      ) != 0)) begin
+      rsp_shown      = 1'b1;
+      load_rsp_valid = 1'b1;
+      load_rsp.data  = read_beat(bursts[0].addr + 32 * beat_pos);
+      load_rsp.err   = bursts[0].err;
+      load_rsp.last  = (beat_pos == bursts[0].beats - 1);
+      load_rsp.ctx   = '0;
+    end
+  endtask
+
+  // Sampled on the rising edge, before the block's own updates land
+  task automatic sample_cycle();
+    // engine result first, as the block applied it on the previous edge
+    if (evt_slot_done) begin
+      check(m_eng_busy, "slot done event without a running load or verify");
+      if (m_eng_busy) model_done();
+    end
+
+    // responses and events
+    check(slot_cmd_rsp_valid == m_rsp_pending, "command response timing");
+    if (slot_cmd_rsp_valid && m_rsp_pending) begin
+      check(slot_cmd_rsp == m_rsp_expect, $sformatf(
+            "command response %0d, expected %0d", slot_cmd_rsp, m_rsp_expect));
+    end
+    m_rsp_pending = 1'b0;
+    check(evt_slot_empty == m_empty_expect, "slot empty event");
+
+    // slot status
+    for (int s = 0; s < NumSlots; s++) begin
+      check(slot_info[s].state == m_state[s], $sformatf(
+            "slot %0d state %0d, expected %0d", s, slot_info[s].state, m_state[s]));
+      check(slot_info[s].verified == m_verified[s], $sformatf("slot %0d verified", s));
+      check(slot_load_result[s] == m_result[s], $sformatf(
+            "slot %0d load result %0d, expected %0d", s, slot_load_result[s], m_result[s]));
+      check(int'(slot_refs[s]) == m_refs[s], $sformatf("slot %0d refs", s));
+      if (m_state[s] == SlotValid || m_state[s] == SlotRetiring) begin
+        image_t im = image[m_image[s]];
+        check(
+          int'(slot_info[s].layers) == im.layers &&
+              slot_info[s].input_scale == im.input_scale &&
+              longint'(slot_info[s].weight_addr) == im.weight_addr &&
+              longint'(slot_info[s].weight_bytes) == im.weight_bytes &&
+              int'(slot_info[s].max_samples) == im.max_samples,
+          $sformatf(
+          "slot %0d info (max_samples %0d, expected %0d)",
+          s,
+          slot_info[s].max_samples,
+          im.max_samples
+          ));
+      end
+    end
+    if (load_busy) check(m_eng_busy, "load busy without a running load or verify");
+
+    // program and quality reads from the previous cycle
+    check(prog_rsp_valid == prog_pending, "program response timing");
+    if (prog_pending) begin
+      check(256'(prog_rsp) == read_beat(image[m_image[prog_slot_q]].addr + 32 + 32 * prog_layer_q),
+            $sformatf("program word slot %0d layer %0d", prog_slot_q, prog_layer_q));
+      n_prog_reads++;
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      if (qual_pending[l]) begin
+        bit [255:0] word = read_beat(
+          image[m_image[qual_slot_q[l]]].addr + 1056 + 32 * (qual_index_q[l] / 32)
+        );
+        check(qual_rsp[l] == word[8*(qual_index_q[l]%32)+:8], $sformatf(
+              "quality lane %0d slot %0d index %0d", l, qual_slot_q[l], qual_index_q[l]));
+        n_qual_reads++;
+      end
+    end
+    prog_pending = prog_req_valid;
+    prog_slot_q  = prog_req_slot;
+    prog_layer_q = prog_req_layer;
+    for (int l = 0; l < NumLanes; l++) begin
+      qual_pending[l] = qual_req_valid[l];
+      qual_slot_q[l]  = qual_req_slot[l];
+      qual_index_q[l] = qual_req_index[l];
+    end
+
+    // load client
+    if (load_req_valid && load_req_ready) begin
+      burst_t b;
+      check(load_req.addr[4:0] == '0 && load_req.beats != '0 && load_req.ctx == '0,
+            "load request shape");
+      check((load_req.addr & 40'hFFF) + 32 * load_req.beats <= 4096, "load request crosses 4 KiB");
+      b.addr     = longint'(load_req.addr);
+      b.beats    = int'(load_req.beats);
+      b.err      = range_bad(b.addr, b.beats);
+      b.ready_at = cycle + $urandom_range(2, 40);
+      bursts.push_back(b);
+      outstanding++;
+      check(outstanding <= 4, "more than four load bursts outstanding");
+    end
+    if (load_rsp_valid && load_rsp_ready) begin
+      rsp_shown = 1'b0;
+      beat_pos++;
+      if (beat_pos == bursts[0].beats) begin
+        void'(bursts.pop_front());
+        beat_pos = 0;
+        outstanding--;
+      end
+    end
+
+    // commands and references of this cycle
+    model_step(d_cmd_valid, d_cmd_op, d_cmd_slot, d_cmd_image, d_acq, d_acq_slot, d_rel,
+               d_rel_slot);
+  endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on WIDTHEXPAND */
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    drive_idle();
+    repeat (3) @(posedge clk);
+    bursts.delete();
+    rsp_shown    = 1'b0;
+    beat_pos     = 0;
+    outstanding  = 0;
+    prog_pending = 1'b0;
+    for (int l = 0; l < NumLanes; l++) qual_pending[l] = 1'b0;
+    model_reset();
+    @(negedge clk);
+    rst_n     = 1'b1;
+    force_cmd = 1'b1;
+  endtask
+
+  task automatic run(int unsigned cycles);
+    repeat (cycles) begin
+      drive_cycle();
+      @(posedge clk);
+      cycle++;
+      sample_cycle();
+      @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    passed      = 0;
+    failed      = 0;
+    cycle       = 0;
+    quiet       = 1'b0;
+    force_cmd   = 1'b0;
+    image_next  = 64'h10_0000_0000;
+    weight_next = 64'h40_0000_0000;
+    for (int i = 0; i < 8; i++) n_result[i] = 0;
+    for (int i = 0; i < 4; i++) n_cmd[i] = 0;
+    n_empty      = 0;
+    n_prog_reads = 0;
+    n_qual_reads = 0;
+
+    apply_reset();
+    run(RunCycles / 2);
+
+    // reset in the middle of traffic, then a command in the first cycle
+    apply_reset();
+    run(RunCycles / 2);
+
+    // drain: release every reference and let the engine finish
+    quiet = 1'b1;
+    run(2000);
+
+    $display("results: ok %0d bus %0d crc %0d program %0d aborted %0d", n_result[LoadResultOk],
+             n_result[LoadResultBus], n_result[LoadResultCrc], n_result[LoadResultProgram],
+             n_result[LoadResultAborted]);
+    $display("commands: ok %0d refused %0d busy %0d range %0d, empty events %0d", n_cmd[0],
+             n_cmd[1], n_cmd[2], n_cmd[3], n_empty);
+    $display("reads: program %0d quality %0d", n_prog_reads, n_qual_reads);
+    check(
+      n_result[LoadResultOk] > 20 && n_result[LoadResultCrc] > 0 && n_result[LoadResultProgram] > 0 &&
+          n_result[LoadResultBus] > 0 && n_result[LoadResultAborted] > 0,
+      "result coverage");
+    check(n_cmd[CmdResultBusy] > 0 && n_cmd[CmdResultRange] > 0 && n_empty > 0, "command coverage");
+    check(n_prog_reads > 100 && n_qual_reads > 100, "read coverage");
+    for (int s = 0; s < NumSlots; s++) check(m_refs[s] == 0 && !m_eng_busy, "drained");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) $fatal(1, "tb_cgn_mtab failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $fatal(1, "tb_cgn_mtab watchdog expired");
+  end
+
+endmodule
