@@ -1,0 +1,140 @@
+// =============================================================================
+// cgn_dpi.svh
+// DPI-C imports of the C++ reference model
+// =============================================================================
+
+`ifndef CGN_DPI_SVH
+`define CGN_DPI_SVH
+
+// -----------------------------------------------------------------------------
+// Sparse DRAM
+// -----------------------------------------------------------------------------
+// 40-bit byte addresses, 32-byte beats. Bytes never written read as zero.
+import "DPI-C" function void cgn_dram_clear();
+import "DPI-C" function void cgn_dram_read_beat(
+  input longint addr,
+  output bit [255:0] data
+);
+import "DPI-C" function void cgn_dram_write_beat(
+  input longint addr,
+  input bit [255:0] data,
+  input int unsigned strb
+);
+import "DPI-C" function void cgn_dram_write32(
+  input longint addr,
+  input int unsigned data
+);
+import "DPI-C" function int unsigned cgn_dram_read32(input longint addr);
+
+// -----------------------------------------------------------------------------
+// Scenario builders
+// -----------------------------------------------------------------------------
+// Writes a model image (1,312 B) at model_addr and its weight image at weight_addr, both with
+// valid CRCs. Kinds:
+//   0  one layer, cin 1 to cout 5, kernel 5
+//   1  CONV stack 1-16 k5, 16-64 k5, 64-64 k15 stride 5, 64-5 k1
+//   2  reference network: stems 1-16-64 k5, 64-256 k15 s5, eight DWPW 256 blocks, head 256-5
+//   3  random CONV shapes from the seed, one to four layers, head cout 5
+//   4  small DWPW network: CONV stem to A channels, one DWPW block with residual, head
+//   5  CONV stack whose head gives every frame one class of probability 0.9 or more
+// Returns the weight image size in bytes, or a negative value when the kind does not fit.
+import "DPI-C" function int cgn_net_build(
+  input int unsigned seed,
+  input int kind,
+  input longint model_addr,
+  input longint weight_addr,
+  input int array_dim,
+  input int spad_bytes,
+  input int raw_areas,
+  input int acc_depth
+);
+
+// Sample patterns: 0 random walk, 1 all equal, 2 two values, 3 full scale 0/65535, 4 uniform
+import "DPI-C" function void cgn_samples_build(
+  input int unsigned seed,
+  input int pattern,
+  input int n,
+  input longint addr
+);
+
+// -----------------------------------------------------------------------------
+// Prediction
+// -----------------------------------------------------------------------------
+// Predicts a chunk from the DRAM contents and returns a handle. cpl receives the expected
+// completion with status OK, and tag, slot and phase left zero for the caller to fill.
+import "DPI-C" function int cgn_model_predict(
+  input longint model_addr,
+  input longint sample_addr,
+  input int n,
+  input int beam,
+  input int mad_floor,
+  input int array_dim,
+  input int acc_depth,
+  output bit [255:0] cpl
+);
+
+// Compares the result area in DRAM with the prediction, prints the first mismatches and
+// returns the number of bytes that differ.
+import "DPI-C" function int cgn_model_check_result(
+  input int handle,
+  input longint result_addr
+);
+
+// Optional: fills the result area with a guard byte, so that the check also finds writes
+// outside the expected beats. Call it after predict and before the chunk is posted.
+import "DPI-C" function void cgn_model_guard_result(
+  input int handle,
+  input longint result_addr
+);
+
+// Writes the per-layer inputs, weights and logits of a prediction under dir for dv/py.
+import "DPI-C" function void cgn_model_dump(
+  input int handle,
+  input string dir
+);
+import "DPI-C" function void cgn_model_free(input int handle);
+
+// Normalized INT8 input sample `index` of a prediction (the staging INT8 area contents)
+import "DPI-C" function int cgn_model_input(
+  input int handle,
+  input int index
+);
+
+// Prefix hash width of the lane (HashWidth, 8 to 48), for predictions made after the call.
+// The block uses 48; unit builds with a narrow hash force collisions.
+import "DPI-C" function void cgn_model_hash_width(input int width);
+
+// -----------------------------------------------------------------------------
+// Lane internals
+// -----------------------------------------------------------------------------
+// Back-pointer word and stored log-probabilities (class c at [16c +: 16]) of a frame, and
+// the frame period 5N + 7 + 5m of the search, for a prediction or a lane handle.
+import "DPI-C" function void cgn_model_bp_word(
+  input int handle,
+  input int frame,
+  output bit [255:0] word
+);
+import "DPI-C" function void cgn_model_logp(
+  input int handle,
+  input int frame,
+  output bit [79:0] logp
+);
+import "DPI-C" function int cgn_model_frame_cycles(
+  input int handle,
+  input int frame
+);
+
+// Lane on its own: push the logits of every frame (class c at [16c +: 16]), then run with a
+// 256-byte quality table in DRAM. Returns the base count. The handle then serves
+// cgn_model_check_result, cgn_model_dump, the functions above and cgn_model_free.
+import "DPI-C" function int cgn_lane_new(input int beam);
+import "DPI-C" function void cgn_lane_push(
+  input int handle,
+  input bit [79:0] logits
+);
+import "DPI-C" function int cgn_lane_run(
+  input int handle,
+  input longint quality_addr
+);
+
+`endif  // CGN_DPI_SVH

@@ -1,0 +1,191 @@
+// =============================================================================
+// cgn_model_dpi.cpp
+// DPI-C entry points of the reference model
+// =============================================================================
+
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <memory>
+
+#include "cgn_model.h"
+#include "svdpi.h"
+
+// -----------------------------------------------------------------------------
+// DPI-C layer
+// -----------------------------------------------------------------------------
+namespace {
+
+std::map<int, std::unique_ptr<cgn::Prediction>>& handles() {
+  static std::map<int, std::unique_ptr<cgn::Prediction>> map;
+  return map;
+}
+
+int next_handle = 1;
+
+void to_bits(const uint8_t* bytes, svBitVecVal* bits) {
+  for (unsigned w = 0; w < 8; ++w) {
+    bits[w] = svBitVecVal(bytes[4 * w]) | svBitVecVal(bytes[4 * w + 1]) << 8 |
+              svBitVecVal(bytes[4 * w + 2]) << 16 | svBitVecVal(bytes[4 * w + 3]) << 24;
+  }
+}
+
+void from_bits(const svBitVecVal* bits, uint8_t* bytes) {
+  for (unsigned i = 0; i < 32; ++i) bytes[i] = uint8_t(bits[i / 4] >> (8 * (i % 4)));
+}
+
+cgn::Prediction* lookup(int handle) {
+  auto found = handles().find(handle);
+  if (found == handles().end()) {
+    std::printf("cgn_model: unknown prediction handle %d\n", handle);
+    return nullptr;
+  }
+  return found->second.get();
+}
+
+}  // namespace
+
+extern "C" {
+
+void cgn_dram_clear() { cgn::dram_clear(); }
+
+void cgn_dram_read_beat(long long addr, svBitVecVal* data) {
+  uint8_t bytes[32];
+  cgn::dram_read(uint64_t(addr) & ~31ull, bytes, sizeof(bytes));
+  to_bits(bytes, data);
+}
+
+void cgn_dram_write_beat(long long addr, const svBitVecVal* data, unsigned int strb) {
+  uint8_t bytes[32];
+  uint8_t old[32];
+  uint64_t beat = uint64_t(addr) & ~31ull;
+  from_bits(data, bytes);
+  cgn::dram_read(beat, old, sizeof(old));
+  for (unsigned i = 0; i < 32; ++i) {
+    if (!((strb >> i) & 1u)) bytes[i] = old[i];
+  }
+  cgn::dram_write(beat, bytes, sizeof(bytes));
+}
+
+void cgn_dram_write32(long long addr, unsigned int data) { cgn::dram_write32(uint64_t(addr), data); }
+
+unsigned int cgn_dram_read32(long long addr) { return cgn::dram_read32(uint64_t(addr)); }
+
+int cgn_net_build(unsigned int seed, int kind, long long model_addr, long long weight_addr,
+                  int array_dim, int spad_bytes, int raw_areas, int acc_depth) {
+  cgn::BuildCfg cfg;
+  cfg.array_dim = unsigned(array_dim);
+  cfg.spad_bytes = unsigned(spad_bytes);
+  cfg.raw_areas = unsigned(raw_areas);
+  cfg.acc_depth = unsigned(acc_depth);
+  return cgn::net_build(seed, kind, uint64_t(model_addr), uint64_t(weight_addr), cfg);
+}
+
+void cgn_samples_build(unsigned int seed, int pattern, int n, long long addr) {
+  cgn::samples_build(seed, pattern, unsigned(n), uint64_t(addr));
+}
+
+int cgn_model_predict(long long model_addr, long long sample_addr, int n, int beam, int mad_floor,
+                      int array_dim, int acc_depth, svBitVecVal* cpl) {
+  (void)acc_depth;  // time blocks change the order of sums, never their values
+  std::unique_ptr<cgn::Prediction> pred(new cgn::Prediction(
+      cgn::predict(uint64_t(model_addr), uint64_t(sample_addr), unsigned(n), unsigned(beam),
+                   unsigned(mad_floor), unsigned(array_dim))));
+  to_bits(pred->cpl, cpl);
+  int handle = next_handle++;
+  handles()[handle] = std::move(pred);
+  return handle;
+}
+
+int cgn_model_check_result(int handle, long long result_addr) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred) return 1;
+  return cgn::check_result(*pred, uint64_t(result_addr));
+}
+
+void cgn_model_dump(int handle, const char* dir) {
+  cgn::Prediction* pred = lookup(handle);
+  if (pred) cgn::dump(*pred, dir);
+}
+
+void cgn_model_free(int handle) { handles().erase(handle); }
+
+void cgn_model_hash_width(int width) { cgn::set_hash_width(unsigned(width)); }
+
+int cgn_model_input(int handle, int index) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred || index < 0 || size_t(index) >= pred->norm.y.size()) return 0;
+  return pred->norm.y[size_t(index)];
+}
+
+// -----------------------------------------------------------------------------
+// Lane internals of a prediction
+// -----------------------------------------------------------------------------
+void cgn_model_bp_word(int handle, int frame, svBitVecVal* word) {
+  uint8_t bytes[32] = {};
+  cgn::Prediction* pred = lookup(handle);
+  if (pred && frame >= 0 && unsigned(frame) < pred->frames) {
+    std::memcpy(bytes, &pred->decode.back[size_t(frame) * 32], 32);
+  }
+  to_bits(bytes, word);
+}
+
+void cgn_model_logp(int handle, int frame, svBitVecVal* logp) {
+  uint32_t words[3] = {};
+  cgn::Prediction* pred = lookup(handle);
+  if (pred && frame >= 0 && unsigned(frame) < pred->frames) {
+    for (unsigned c = 0; c < cgn::kNumClasses; ++c) {
+      uint32_t value = uint32_t(pred->decode.logp[size_t(frame) * cgn::kNumClasses + c]) & 0xFFFFu;
+      words[(16 * c) / 32] |= value << ((16 * c) % 32);
+    }
+  }
+  for (unsigned w = 0; w < 3; ++w) logp[w] = words[w];
+}
+
+int cgn_model_frame_cycles(int handle, int frame) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred || frame < 0 || unsigned(frame) >= pred->frames) return 0;
+  return int(5 * pred->decode.survivors[size_t(frame)] + 7 + 5 * pred->decode.merges[size_t(frame)]);
+}
+
+// -----------------------------------------------------------------------------
+// Lane on its own, fed with logits
+// -----------------------------------------------------------------------------
+int cgn_lane_new(int beam) {
+  std::unique_ptr<cgn::Prediction> pred(new cgn::Prediction);
+  pred->beam = unsigned(beam);
+  int handle = next_handle++;
+  handles()[handle] = std::move(pred);
+  return handle;
+}
+
+void cgn_lane_push(int handle, const svBitVecVal* logits) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred) return;
+  for (unsigned c = 0; c < cgn::kNumClasses; ++c) {
+    unsigned bit = 16 * c;
+    uint32_t value = logits[bit / 32] >> (bit % 32);
+    pred->logits.push_back(int16_t(uint16_t(value)));
+  }
+  pred->frames = unsigned(pred->logits.size() / cgn::kNumClasses);
+}
+
+int cgn_lane_run(int handle, long long quality_addr) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred) return -1;
+  cgn::dram_read(uint64_t(quality_addr), pred->image.quality, 256);
+  pred->decode = cgn::decode_chunk(pred->logits, pred->frames, pred->beam, pred->image.quality);
+  cgn::finish(*pred);
+  return int(pred->decode.bases.size());
+}
+
+void cgn_model_guard_result(int handle, long long result_addr) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred) return;
+  pred->guarded = true;
+  pred->guard = uint8_t(0xC0u | (unsigned(handle) & 0x3Fu));
+  std::vector<uint8_t> fill(cgn::kResultAreaBytes, pred->guard);
+  cgn::dram_write(uint64_t(result_addr), fill.data(), fill.size());
+}
+
+}  // extern "C"

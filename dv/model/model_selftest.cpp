@@ -1,0 +1,432 @@
+// =============================================================================
+// model_selftest.cpp
+// Stand-alone checks of the reference model
+// =============================================================================
+
+// Built only with -DCGN_MODEL_SELFTEST, so that the simulator build can take every
+// source of this folder without a second main:
+//   g++ -std=c++17 -O2 -DCGN_MODEL_SELFTEST -Idv/model dv/model/cgn_model_core.cpp
+//       dv/model/cgn_model_dram.cpp dv/model/cgn_model_decode.cpp dv/model/cgn_model_build.cpp
+//       dv/model/cgn_model_chunk.cpp dv/model/model_selftest.cpp -o build/model/model_selftest
+// With "--dump DIR COUNT [KIND [HASH_WIDTH]]" it writes generated chunks for dv/py instead.
+
+#ifdef CGN_MODEL_SELFTEST
+
+#include <algorithm>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "cgn_model.h"
+
+using namespace cgn;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void expect(bool ok, const std::string& what) {
+  if (ok) {
+    ++passed;
+  } else {
+    ++failed;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+void expect_eq(long long observed, long long expected, const std::string& what) {
+  expect(observed == expected, what + ": expected " + std::to_string(expected) + ", observed " +
+                                   std::to_string(observed));
+}
+
+int16_t q510(double probability) {
+  if (probability <= 0.0) return -32768;
+  return int16_t(std::lround(std::log(probability) * 1024.0));
+}
+
+// -----------------------------------------------------------------------------
+// Numeric rules
+// -----------------------------------------------------------------------------
+void test_numeric() {
+  const char* text = "123456789";
+  expect_eq(crc32(reinterpret_cast<const uint8_t*>(text), 9), 0xCBF43926, "crc32 check value");
+
+  struct Case {
+    int64_t p;
+    unsigned k;
+    int64_t q;
+  };
+  const Case cases[] = {{3, 1, 2},  {-3, 1, -2}, {1, 1, 1},   {-1, 1, -1}, {5, 2, 1},
+                        {6, 2, 2},  {-6, 2, -2}, {-5, 2, -1}, {7, 0, 7},   {-7, 0, -7},
+                        {0, 5, 0},  {-2, 2, -1}, {2, 2, 1},   {-4, 3, -1}, {4, 3, 1},
+                        {(int64_t(1) << 62), 63, 1}, {-(int64_t(1) << 62) + 1, 63, 0}};
+  for (const Case& c : cases) {
+    expect_eq(rhaz(c.p, c.k), c.q, "rhaz(" + std::to_string(c.p) + ", " + std::to_string(c.k) + ")");
+  }
+  expect_eq(sat8(128), 127, "sat8 high");
+  expect_eq(sat8(-129), -128, "sat8 low");
+  expect_eq(sat16(40000), 32767, "sat16 high");
+  expect_eq(sat16(-40000), -32768, "sat16 low");
+}
+
+void test_normalize() {
+  Norm odd = normalize({5, 1, 3}, 0x100, 1);
+  expect_eq(odd.median, 3, "median of 5 1 3");
+  expect_eq(odd.mad, 2, "MAD of 5 1 3");
+
+  Norm even = normalize({4, 1, 3, 2}, 0x100, 1);
+  expect_eq(even.median, 2, "lower median of 4 1 3 2");
+  expect_eq(even.mad, 1, "MAD of 4 1 3 2");
+
+  Norm single = normalize({7}, 0x100, 1);
+  expect_eq(single.median, 7, "median of one sample");
+  expect_eq(single.mad, 0, "MAD of one sample");
+  expect(single.floor_hit, "floor hit on one sample");
+  expect_eq(single.y[0], 0, "one sample maps to 0");
+
+  // MAD 4 at scale 1.0: S = 16384, so a deviation of 2 is exactly one half
+  Norm tie = normalize({10, 14, 18, 12, 16, 6, 8}, 0x100, 1);
+  expect_eq(tie.median, 12, "median of tie case");
+  expect_eq(tie.mad, 4, "MAD of tie case");
+  expect_eq(tie.scale, 16384, "scale of tie case");
+  expect_eq(tie.y[0], -1, "rhaz tie -0.5");
+  expect_eq(tie.y[1], 1, "rhaz tie +0.5");
+  expect_eq(tie.y[2], 2, "deviation 6 is 1.5");
+  expect(!tie.floor_hit, "no floor hit");
+
+  // Full-scale chunk saturates, and a floor above the MAD is taken
+  Norm clip = normalize({0, 65535, 0, 65535, 0}, 0x1000, 1);
+  expect_eq(clip.median, 0, "median of full-scale chunk");
+  expect_eq(clip.mad, 0, "MAD of full-scale chunk");
+  expect_eq(clip.saturations, 2, "saturations of full-scale chunk");
+  Norm floor = normalize({100, 101, 102, 103, 104}, 0x100, 8);
+  expect_eq(floor.mad, 1, "MAD below floor");
+  expect(floor.floor_hit, "floor hit with floor 8");
+  expect_eq(floor.recip, (1u << 24) / 8, "reciprocal uses the floor");
+}
+
+// -----------------------------------------------------------------------------
+// Convolution by hand on a 16 x 16 array
+// -----------------------------------------------------------------------------
+void write_param(uint64_t addr, int32_t bias, uint16_t mult, uint8_t shift) {
+  uint8_t bytes[8] = {uint8_t(bias), uint8_t(bias >> 8), uint8_t(bias >> 16), uint8_t(bias >> 24),
+                      uint8_t(mult), uint8_t(mult >> 8), shift, 0};
+  dram_write(addr, bytes, 8);
+}
+
+void test_convolution() {
+  dram_clear();
+  const uint64_t weights = 0x100000;
+  ModelImage image;
+  image.header.array_dim = 16;
+  image.header.input_scale = 0x100;
+  image.header.weight_addr = weights;
+  Layer layer;
+  layer.cin = 1;
+  layer.cout = 2;
+  layer.kernel = 3;
+  layer.stride = 2;
+  layer.pad = 1;
+  layer.param_off = 0;
+  layer.tile_off = kParamBlockBytes;
+  image.layers.push_back(layer);
+
+  // cin 1 packs all three taps into row group 0, row r = tap r
+  const int8_t w0[3] = {1, 0, -1};
+  const int8_t w1[3] = {2, 1, 1};
+  for (unsigned r = 0; r < 3; ++r) {
+    uint8_t pair[2] = {uint8_t(w0[r]), uint8_t(w1[r])};
+    dram_write(weights + layer.tile_off + r * 16, pair, 2);
+  }
+  write_param(weights, 0, 1, 0);
+  write_param(weights + 8, 3, 3, 1);
+
+  std::vector<LayerRun> runs = network_run(image, {1, 2, 3, 4}, 16);
+  expect_eq(runs[0].t_out, 2, "conv output length");
+  expect_eq(runs[0].acc[0], -2, "conv t0 o0");
+  expect_eq(runs[0].acc[1], 3, "conv t0 o1");
+  expect_eq(runs[0].acc[2], -2, "conv t1 o0");
+  expect_eq(runs[0].acc[3], 11, "conv t1 o1");
+  expect_eq(runs[0].logits[0], -2, "logit t0 c0 (unit scale)");
+  expect_eq(runs[0].logits[1], 9, "logit t0 c1 = rhaz((3 + 3) * 3, 1)");
+  expect_eq(runs[0].logits[6], 21, "logit t1 c1 = rhaz((11 + 3) * 3, 1)");
+
+  // Dilation 2 puts one tap per row group; tap 1 is in group 1
+  layer.dilation = 2;
+  layer.pad = 2;
+  image.layers[0] = layer;
+  std::vector<uint8_t> tile(3 * 256, 0);
+  for (unsigned j = 0; j < 3; ++j) {
+    tile[j * 256 + 0] = uint8_t(w0[j]);
+    tile[j * 256 + 1] = uint8_t(w1[j]);
+  }
+  dram_write(weights + layer.tile_off, tile.data(), tile.size());
+  runs = network_run(image, {1, 2, 3, 4}, 16);
+  // t0: x[-2], x[0], x[2] = 0, 1, 3; t1: x[0], x[2], x[4] = 1, 3, 0
+  expect_eq(runs[0].acc[0], -3, "dilated conv t0 o0");
+  expect_eq(runs[0].acc[1], 4, "dilated conv t0 o1");
+  expect_eq(runs[0].acc[2], 1, "dilated conv t1 o0");
+  expect_eq(runs[0].acc[3], 5, "dilated conv t1 o1");
+}
+
+// Row groups of wide inputs and of packed taps
+void test_tile_rows() {
+  dram_clear();
+  const uint64_t weights = 0x200000;
+  Layer layer;
+  layer.kernel = 2;
+  layer.cin = 1;
+  layer.cout = 1;
+  layer.tile_off = kParamBlockBytes;
+  write_param(weights, 0, 1, 0);
+
+  // cin 32 on A 16: two channel groups per tap, so tap 1, channel 20 is group 3, row 4
+  layer.cin = 32;
+  TileMap wide = tile_map(layer, 16);
+  expect_eq(wide.row_groups, 4, "row groups of cin 32, k 2");
+  uint8_t three = 3;
+  dram_write(weights + layer.tile_off + 3 * 256 + 4 * 16, &three, 1);
+  LayerParams params = params_read(weights, layer, 16);
+  expect_eq(params.weight[(1 * 32 + 20) * 1 + 0], 3, "wide weight gathered from tile 3 row 4");
+
+  // cin 5 on A 16: three taps per group, so tap 2 is group 0 row 10 + i, tap 3 is group 1
+  std::vector<uint8_t> zero(4 * 256, 0);
+  dram_write(weights + layer.tile_off, zero.data(), zero.size());
+  layer.cin = 5;
+  layer.kernel = 4;
+  TileMap packed = tile_map(layer, 16);
+  expect_eq(packed.row_groups, 2, "row groups of cin 5, k 4");
+  uint8_t seven = 7;
+  uint8_t minus_two = uint8_t(-2);
+  dram_write(weights + layer.tile_off + 11 * 16, &seven, 1);
+  dram_write(weights + layer.tile_off + 256 + 4 * 16, &minus_two, 1);
+  params = params_read(weights, layer, 16);
+  expect_eq(params.weight[(2 * 5 + 1) * 1], 7, "packed weight tap 2 channel 1");
+  expect_eq(params.weight[(3 * 5 + 4) * 1], -2, "packed weight tap 3 channel 4");
+  int nonzero = 0;
+  for (int8_t w : params.weight) nonzero += w != 0;
+  expect_eq(nonzero, 2, "no other packed weight");
+}
+
+// Result area beats: 33 bases take two beats each, 300 frames take two move beats
+void test_result_area() {
+  Prediction pred;
+  pred.frames = 300;
+  pred.decode.moves.assign(300, 0);
+  for (unsigned i = 0; i < 33; ++i) {
+    pred.decode.bases.push_back("ACGT"[i % 4]);
+    pred.decode.quality.push_back(uint8_t(10 + i));
+    pred.decode.moves[i * 9] = 1;
+  }
+  finish(pred);
+  unsigned base_beats = 0;
+  unsigned quality_beats = 0;
+  unsigned move_beats = 0;
+  for (unsigned i = 0; i < kResultAreaBytes; i += 32) {
+    if (!pred.written[i]) continue;
+    if (i < kResultQualOffset) {
+      ++base_beats;
+    } else if (i < kResultMoveOffset) {
+      ++quality_beats;
+    } else {
+      ++move_beats;
+    }
+  }
+  expect_eq(base_beats, 2, "base beats for 33 bases");
+  expect_eq(quality_beats, 2, "quality beats for 33 bases");
+  expect_eq(move_beats, 2, "move beats for 300 frames");
+  expect_eq(pred.result[32], 'A', "base 32");
+  expect_eq(pred.result[33], 0, "pad after the last base");
+  expect_eq(pred.result[kResultQualOffset + 32], 42, "quality 32");
+  expect_eq(pred.result[kResultMoveOffset + 36], 1, "move bit of frame 288");
+  expect_eq(pred.result[kResultMoveOffset + 37], 0, "no move bits past the frames");
+  expect_eq(pred.cpl[6] | pred.cpl[7] << 8, 33, "completion bases");
+  expect_eq(pred.cpl[8] | pred.cpl[9] << 8, 300, "completion frames");
+}
+
+// -----------------------------------------------------------------------------
+// Decoder by hand
+// -----------------------------------------------------------------------------
+std::vector<int16_t> frames_of(const std::vector<std::vector<double>>& probabilities) {
+  std::vector<int16_t> logits;
+  for (const auto& frame : probabilities) {
+    for (double p : frame) logits.push_back(q510(p));
+  }
+  return logits;
+}
+
+void test_decoder() {
+  expect_eq(log_add_entry(0), 702, "log-add table entry 0");
+  expect_eq(log_add_entry(243) > 0, 1, "log-add table entry 243 above zero");
+  expect_eq(log_add_entry(244), 0, "log-add table entry 244");
+  expect_eq(log_add(-32768, 100), 100, "log-add with log zero");
+  expect_eq(log_add(0, 0), 702, "log-add of equal values");
+
+  uint8_t table[256];
+  for (unsigned i = 0; i < 256; ++i) table[i] = uint8_t(i);
+
+  // After a confident "A", blank 0.34, A 0.30, C 0.36 keeps "A" at width 1
+  std::vector<int16_t> logits = frames_of({{0.001, 0.996, 0.001, 0.001, 0.001},
+                                           {0.34, 0.30, 0.36, 0.0, 0.0}});
+  Decode one = decode_chunk(logits, 2, 1, table);
+  expect(one.bases == "A", "width 1 keeps A, observed \"" + one.bases + "\"");
+  expect(one.moves == std::vector<uint8_t>({1, 0}), "width 1 moves");
+  int32_t logp[kNumClasses];
+  log_softmax_q(&logits[0], logp);
+  expect_eq(one.quality[0], std::min<unsigned>(255, unsigned(-logp[1]) / 4), "quality index of A");
+
+  // Repeats collapse, and a blank between them splits them
+  Decode repeat = decode_chunk(frames_of({{0.01, 0.96, 0.01, 0.01, 0.01},
+                                          {0.01, 0.96, 0.01, 0.01, 0.01},
+                                          {0.96, 0.01, 0.01, 0.01, 0.01},
+                                          {0.01, 0.96, 0.01, 0.01, 0.01},
+                                          {0.01, 0.01, 0.01, 0.01, 0.96}}),
+                               5, 4, table);
+  expect(repeat.bases == "AAT", "repeat split by blank, observed \"" + repeat.bases + "\"");
+  expect(repeat.moves == std::vector<uint8_t>({1, 0, 0, 1, 1}), "repeat moves");
+
+  Decode blank = decode_chunk(frames_of({{0.9, 0.025, 0.025, 0.025, 0.025},
+                                         {0.9, 0.025, 0.025, 0.025, 0.025}}),
+                              2, 8, table);
+  expect(blank.bases.empty(), "all-blank chunk gives no bases");
+
+  // Two paths to "C" beat the single best path "A" at width 4
+  Decode merge = decode_chunk(frames_of({{0.35, 0.0, 0.25, 0.0, 0.4},
+                                         {0.35, 0.0, 0.25, 0.0, 0.4}}),
+                              2, 4, table);
+  expect(merge.bases == "T" || merge.bases == "C", "prefix merge, observed \"" + merge.bases + "\"");
+}
+
+// -----------------------------------------------------------------------------
+// Builders
+// -----------------------------------------------------------------------------
+bool image_crcs_valid(uint64_t model_addr) {
+  ModelImage image = model_read(model_addr);
+  std::vector<uint8_t> program(32 * image.header.layers + 256);
+  dram_read(model_addr + kModelLayerOffset, program.data(), 32 * image.header.layers);
+  dram_read(model_addr + kModelQualOffset, program.data() + 32 * image.header.layers, 256);
+  std::vector<uint8_t> weights(image.header.weight_bytes);
+  dram_read(image.header.weight_addr, weights.data(), weights.size());
+  return image.header.magic == kModelMagic &&
+         crc32(program.data(), program.size()) == image.header.prog_crc &&
+         crc32(weights.data(), weights.size()) == image.header.weight_crc &&
+         image.header.weight_bytes % 32 == 0;
+}
+
+void test_builders() {
+  const BuildCfg configs[3] = {{64, 1u << 20, 16, 512}, {16, 1u << 16, 2, 512}, {16, 1u << 20, 16, 512}};
+  const uint64_t model_addr = 0x10000000;
+  const uint64_t weight_addr = 0x20000000;
+  const uint64_t sample_addr = 0x30000000;
+  for (const BuildCfg& cfg : configs) {
+    for (int kind = 0; kind <= 5; ++kind) {
+      std::string name = "kind " + std::to_string(kind) + " A " + std::to_string(cfg.array_dim) +
+                         " spad " + std::to_string(cfg.spad_bytes >> 10) + " KiB";
+      dram_clear();
+      auto start = std::chrono::steady_clock::now();
+      int bytes = net_build(11 + unsigned(kind), kind, model_addr, weight_addr, cfg);
+      double seconds =
+          std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+      bool small_spad = cfg.spad_bytes < (1u << 20);
+      if (small_spad && (kind == 1 || kind == 2 || kind == 4)) {
+        expect(bytes < 0, name + " does not fit a 64 KiB scratchpad");
+        continue;
+      }
+      expect(bytes > 0, name + " builds");
+      if (bytes <= 0) continue;
+      expect(image_crcs_valid(model_addr), name + " CRCs");
+
+      ModelImage image = model_read(model_addr);
+      unsigned product = 1;
+      for (const Layer& layer : image.layers) product *= layer.stride;
+      unsigned n = std::min<unsigned>(kMaxSamples, kMaxFrames * product);
+      samples_build(5, 0, n, sample_addr);
+      start = std::chrono::steady_clock::now();
+      Prediction pred = predict(model_addr, sample_addr, n, 8, 1, cfg.array_dim);
+      double predict_seconds =
+          std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+      std::printf("  %s: %u layers, %d weight bytes, %u samples, %u frames, %zu bases, "
+                  "%u saturations, built in %.2f s, predicted in %.2f s\n",
+                  name.c_str(), image.header.layers, bytes, n, pred.frames,
+                  pred.decode.bases.size(), pred.norm.saturations, seconds, predict_seconds);
+      expect(pred.decode.bases.size() > 0, name + " emits bases");
+      expect(pred.decode.bases.size() < pred.frames, name + " is not all bases");
+
+      if (kind == 5) {
+        unsigned peaked = 0;
+        const std::vector<int16_t>& logits = pred.layers.back().logits;
+        for (unsigned f = 0; f < pred.frames; ++f) {
+          int32_t logp[kNumClasses];
+          log_softmax_q(&logits[size_t(f) * kNumClasses], logp);
+          int32_t best = *std::max_element(logp, logp + kNumClasses);
+          if (std::exp(best / 1024.0) >= 0.9) ++peaked;
+        }
+        expect_eq(peaked, pred.frames, name + " peaked frames");
+        Decode greedy_width = decode_chunk(logits, pred.frames, 1, image.quality);
+        std::string greedy;
+        unsigned previous = 0;
+        for (unsigned f = 0; f < pred.frames; ++f) {
+          const int16_t* l = &logits[size_t(f) * kNumClasses];
+          unsigned best = unsigned(std::max_element(l, l + kNumClasses) - l);
+          if (best != 0 && best != previous) greedy.push_back("-ACGT"[best]);
+          previous = best;
+        }
+        expect(greedy_width.bases == greedy, name + " width 1 equals greedy");
+      }
+    }
+  }
+}
+
+// -----------------------------------------------------------------------------
+// Dump of generated chunks for the NumPy checks
+// -----------------------------------------------------------------------------
+int dump_chunks(const std::string& dir, unsigned count, int only_kind) {
+  const BuildCfg cfg = {64, 1u << 20, 16, 512};
+  const uint64_t model_addr = 0x10000000;
+  const uint64_t weight_addr = 0x20000000;
+  const uint64_t sample_addr = 0x30000000;
+  static const int kKinds[] = {3, 3, 1, 0, 4, 3, 5, 3};
+  for (unsigned i = 0; i < count; ++i) {
+    dram_clear();
+    int kind = only_kind >= 0 ? only_kind : kKinds[i % 8];
+    if (net_build(100 + i, kind, model_addr, weight_addr, cfg) < 0) continue;
+    ModelImage image = model_read(model_addr);
+    unsigned product = 1;
+    for (const Layer& layer : image.layers) product *= layer.stride;
+    unsigned limit = std::min<unsigned>(kMaxSamples, kMaxFrames * product);
+    unsigned n = 1 + (i * 7919u) % limit;
+    samples_build(200 + i, int(i % 3 == 2 ? 4 : 0), n, sample_addr);
+    unsigned beam = 1 + (i * 13u) % 32;
+    Prediction pred = predict(model_addr, sample_addr, n, beam, 1, cfg.array_dim);
+    char name[32];
+    std::snprintf(name, sizeof(name), "/chunk%04u", i);
+    dump(pred, dir + name);
+  }
+  std::printf("dumped %u chunks under %s\n", count, dir.c_str());
+  return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc >= 3 && std::string(argv[1]) == "--dump") {
+    unsigned count = argc >= 4 ? unsigned(std::atoi(argv[3])) : 16;
+    if (argc >= 6) set_hash_width(unsigned(std::atoi(argv[5])));
+    return dump_chunks(argv[2], count, argc >= 5 ? std::atoi(argv[4]) : -1);
+  }
+  test_numeric();
+  test_normalize();
+  test_convolution();
+  test_tile_rows();
+  test_result_area();
+  test_decoder();
+  test_builders();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed == 0 ? 0 : 1;
+}
+
+#endif  // CGN_MODEL_SELFTEST

@@ -1,0 +1,241 @@
+#!/usr/bin/env python3
+# =============================================================================
+# lane_check.py
+# Bit-exact decoder lane in Python against dumped results
+# =============================================================================
+#
+# Reads one or more dump directories; a directory that is not itself a dump is searched
+# for dumps below it. Files of a dump directory:
+#
+#   logits.npy   int16 [frames, 5], Q5.10 logits of the final layer
+#   model.bin    model image, of which the quality table at offset 1,056 is used
+#   meta.txt     "<key> <value>" lines of the model, of which "beam" is used
+#   result.bin   result area predicted by the C++ model (2,176 bytes, unwritten bytes 0)
+#   chunk.txt    optional, testbench lines "status" and "bases" (read from the result area)
+#
+# The lane is written again here from doc/decoder.rst (log-add table, log-softmax, fold,
+# insert-only queue, renormalization, traceback, qualities, moves) without the C++
+# model, and its result area is compared byte for byte with result.bin, and its bases
+# with the testbench's bases where chunk.txt is present.
+
+import argparse
+import math
+import pathlib
+import sys
+
+import numpy as np
+
+LZ = -32768
+MAX_BEAM = 32
+QUAL_OFFSET = 1056
+RESULT_QUAL_OFFSET = 1024
+RESULT_MOVE_OFFSET = 2048
+RESULT_BYTES = 2176
+HASH_POLY = 0x800000300001
+HASH_INIT = 0x9E3779B97F4A
+BASES = "-ACGT"
+
+TABLE = [math.floor(1024.0 * math.log(1.0 + math.exp(-(32 * i + 16) / 1024.0)) + 0.5) for i in range(256)]
+
+
+# -----------------------------------------------------------------------------
+# Q5.10 arithmetic
+# -----------------------------------------------------------------------------
+def sat(x):
+    return -32768 if x < -32768 else 32767 if x > 32767 else x
+
+
+def add(a, y):
+    return LZ if a == LZ or y == LZ else sat(a + y)
+
+
+def log_add(a, b):
+    high, low = (a, b) if a >= b else (b, a)
+    if low == LZ:
+        return high
+    return sat(high + TABLE[min(255, (high - low) // 32)])
+
+
+class Hash:
+    def __init__(self, width):
+        self.mask = (1 << width) - 1
+        self.top = width - 1
+        self.poly = HASH_POLY & self.mask
+        self.initial = HASH_INIT & self.mask
+
+    def extend(self, value, base):
+        code = base - 1
+        for bit in (1, 0):
+            feedback = ((value >> self.top) & 1) ^ ((code >> bit) & 1)
+            value = (value << 1) & self.mask
+            if feedback:
+                value ^= self.poly
+        return value
+
+
+# -----------------------------------------------------------------------------
+# Beam search
+# -----------------------------------------------------------------------------
+def decode(logits, width, hasher):
+    """Returns the path class of every frame and the log-probabilities."""
+    survivors = [dict(h=hasher.initial, ph=0, last=0, pb=0, pnb=LZ, score=0, parent=0, cls=0)]
+    words = []
+    logps = []
+    for frame in logits:
+        values = [int(v) for v in frame]
+        norm = values[0]
+        for c in range(1, 5):
+            norm = log_add(norm, values[c])
+        y = [sat(v - norm) for v in values]
+        logps.append(y)
+
+        fold = {}
+        dropped = set()
+        for q, beam in enumerate(survivors):
+            if beam["last"] == 0:
+                continue
+            for p, other in enumerate(survivors):
+                if other["h"] == beam["ph"]:
+                    fold[q] = p
+                    dropped.add((p, beam["last"]))
+                    break
+
+        queue = []
+
+        def insert(entry):
+            position = sum(1 for e in queue if e["score"] >= entry["score"])
+            if position >= width:
+                return
+            queue.insert(position, entry)
+            if len(queue) > width:
+                queue.pop()
+
+        def offer(entry):
+            for index, old in enumerate(queue):
+                if old["h"] == entry["h"]:
+                    queue.pop(index)
+                    merged = dict(old if old["score"] >= entry["score"] else entry)
+                    merged["pb"] = log_add(old["pb"], entry["pb"])
+                    merged["pnb"] = log_add(old["pnb"], entry["pnb"])
+                    merged["score"] = log_add(merged["pb"], merged["pnb"])
+                    insert(merged)
+                    return
+            insert(entry)
+
+        for p, beam in enumerate(survivors):
+            for slot in range(5):
+                if (p, slot) in dropped:
+                    continue
+                if slot == 0:
+                    entry = dict(beam, parent=p, cls=0, pb=add(beam["score"], y[0]),
+                                 pnb=add(beam["pnb"], y[beam["last"]]) if beam["last"] else LZ)
+                    if p in fold:
+                        source = survivors[fold[p]]
+                        c = beam["last"]
+                        extension = add(source["pb"], y[c]) if c == source["last"] else add(source["score"], y[c])
+                        same = log_add(entry["pb"], entry["pnb"])
+                        entry["pnb"] = log_add(entry["pnb"], extension)
+                        if same < extension:
+                            entry["parent"] = fold[p]
+                            entry["cls"] = c
+                else:
+                    pnb = add(beam["pb"], y[slot]) if slot == beam["last"] else add(beam["score"], y[slot])
+                    entry = dict(h=hasher.extend(beam["h"], slot), ph=beam["h"], last=slot, pb=LZ, pnb=pnb,
+                                 parent=p, cls=slot)
+                entry["score"] = log_add(entry["pb"], entry["pnb"])
+                if entry["score"] != LZ:
+                    offer(entry)
+
+        best = queue[0]["score"]
+        for entry in queue:
+            for key in ("pb", "pnb", "score"):
+                entry[key] = LZ if entry[key] == LZ else sat(entry[key] - best)
+        words.append([(entry["parent"], entry["cls"]) for entry in queue])
+        survivors = queue
+
+    path = [0] * len(words)
+    rank = 0
+    for f in range(len(words) - 1, -1, -1):
+        parent, cls = words[f][rank]
+        path[f] = cls
+        rank = parent
+    return path, logps
+
+
+def result_area(path, logps, quality):
+    area = bytearray(RESULT_BYTES)
+    count = 0
+    for f, cls in enumerate(path):
+        if cls == 0:
+            continue
+        y = logps[f][cls]
+        index = 0 if y >= 0 else min(255, (-y) // 4)
+        area[count] = ord(BASES[cls])
+        area[RESULT_QUAL_OFFSET + count] = quality[index]
+        area[RESULT_MOVE_OFFSET + f // 8] |= 1 << (f % 8)
+        count += 1
+    return bytes(area), count
+
+
+def read_meta(path):
+    meta = {}
+    if path.exists():
+        for line in path.read_text().split("\n"):
+            fields = line.split()
+            if fields:
+                meta[fields[0]] = fields[1] if len(fields) > 1 else ""
+    return meta
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Bit-exact decoder lane against dumped results.")
+    parser.add_argument("dirs", nargs="+", type=pathlib.Path)
+    parser.add_argument("--hash-width", type=int, default=48)
+    args = parser.parse_args()
+
+    directories = []
+    for path in args.dirs:
+        if (path / "logits.npy").exists():
+            directories.append(path)
+        else:
+            directories.extend(sorted(p.parent for p in path.rglob("logits.npy")))
+
+    hasher = Hash(args.hash_width)
+    passed = failed = 0
+    for directory in directories:
+        logits = np.load(directory / "logits.npy")
+        quality = (directory / "model.bin").read_bytes()[QUAL_OFFSET:QUAL_OFFSET + 256]
+        meta = read_meta(directory / "meta.txt")
+        beam = int(meta.get("beam", "8"))
+        width = 1 if beam == 0 else min(beam, MAX_BEAM)
+        path, logps = decode(logits, width, hasher)
+        area, count = result_area(path, logps, quality)
+        bases = area[:count].decode()
+
+        predicted = (directory / "result.bin").read_bytes()
+        if predicted == area:
+            passed += 1
+        else:
+            failed += 1
+            first = next(i for i in range(RESULT_BYTES) if predicted[i] != area[i])
+            print(f"FAIL {directory} model result area: first difference at byte {first}, "
+                  f"expected 0x{area[first]:02x}, model 0x{predicted[first]:02x}")
+
+        chunk = read_meta(directory / "chunk.txt")
+        if chunk and chunk.get("status", "0") == "0":
+            observed = chunk.get("bases", "")
+            if observed == bases:
+                passed += 1
+            else:
+                failed += 1
+                print(f"FAIL {directory} RTL bases: expected {count} bases, observed {len(observed)}")
+
+    if not directories:
+        print("no dump directories found")
+        failed += 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
