@@ -64,10 +64,13 @@ elab:
 test: unit top numpy
 	@$(PYTHON) dv/summary.py $(BUILD)/results $(KNOWN_FAIL)
 
-$(BUILD)/unit/%/Vtb_cgn_%: dv/unit/%/files.f $(shell find rtl dv/unit -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp')
-	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary $(VFLAGS) $(VLT) -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.cpp) \
-	  --top-module tb_cgn_$* -Mdir $(dir $@) > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }
+define unit_rule
+$(BUILD)/unit/$(1)/Vtb_cgn_$(1): dv/unit/$(1)/files.f $$(shell find rtl dv/unit/$(1) -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp')
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) --binary $(VFLAGS) $(VLT) -f dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) \
+	  --top-module tb_cgn_$(1) -Mdir $$(dir $$@) > $$(dir $$@)build.log 2>&1 || { tail -30 $$(dir $$@)build.log; exit 1; }
+endef
+$(foreach u,$(UNIT_TESTS),$(eval $(call unit_rule,$(u))))
 
 unit: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u))
 	@mkdir -p $(BUILD)/results

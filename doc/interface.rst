@@ -348,9 +348,9 @@ counts in CMD_REFUSED and raises SLOT_REFUSED.
 Code   Result    Meaning
 =====  ========  ===========================================================
 0      OK        Accepted
-1      REFUSED   The slot's state does not accept the command, or the command code is unknown
+1      REFUSED   The slot's state does not accept the command
 2      BUSY      A LOAD or VERIFY of any slot is running (LOAD, VERIFY only)
-3      RANGE     Slot number at or above NumSlots
+3      RANGE     Slot number at or above NumSlots, or unknown command code
 =====  ========  ===========================================================
 
 RANGE is checked first, then REFUSED, then BUSY. One LOAD or VERIFY runs at a time. ACTIVATE, RETIRE and ERASE never wait for it. A slot in VALID or RETIRING is never

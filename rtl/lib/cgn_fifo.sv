@@ -89,14 +89,31 @@ module cgn_fifo #(
     else $fatal(1, "cgn_fifo depth must be at least one");
   end
 
-  a_count_bound: assert property (@(posedge clk_i) disable iff (!rst_ni)
-    count_q <= CountWidth'(Depth));
+  // One-expression forms, so the same properties serve simulation and proofs
+  logic in_held_q;
+  logic out_held_q;
+  T     out_data_held_q;
 
-  a_in_stable: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    in_valid_i && !in_ready_o |=> in_valid_i);
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_held_q  <= 1'b0;
+      out_held_q <= 1'b0;
+    end else begin
+      in_held_q  <= in_valid_i && !in_ready_o && !flush_i;
+      out_held_q <= out_valid_o && !out_ready_i && !flush_i;
+    end
+  end
 
-  a_out_stable: assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o));
+  always_ff @(posedge clk_i) begin
+    out_data_held_q <= out_data_o;
+  end
+
+  a_count_bound: assert property (@(posedge clk_i) !rst_ni || count_q <= CountWidth'(Depth));
+
+  a_in_stable: assert property (@(posedge clk_i) !rst_ni || flush_i || !in_held_q || in_valid_i);
+
+  a_out_stable: assert property (@(posedge clk_i)
+    !rst_ni || flush_i || !out_held_q || (out_valid_o && out_data_o == out_data_held_q));
 `endif
 
 endmodule

@@ -1,0 +1,688 @@
+// =============================================================================
+// tb_cgn_regs.sv
+// Unit testbench for the register file
+// =============================================================================
+
+module tb_cgn_regs;
+  import cgn_pkg::*;
+  import cgn_axi_pkg::*;
+
+  localparam cgn_cfg_t Cfg = CgnDefaultCfg;
+  localparam int unsigned NumSlots = Cfg.NumSlots;
+  localparam int unsigned Cycles = 60000;
+  localparam int unsigned Watchdog = 200000;
+
+  logic                             clk;
+  logic                             rst_n;
+
+  cgn_lite_req_t                    req;
+  cgn_lite_rsp_t                    rsp;
+  logic                             irq;
+
+  logic                             enable;
+  dram_addr_t                       sq_base;
+  logic             [         15:0] sq_size;
+  logic             [         15:0] sq_tail;
+  logic                             sq_reset;
+  dram_addr_t                       cq_base;
+  logic             [         15:0] cq_size;
+  logic             [         15:0] cq_head;
+  logic                             cq_reset;
+  logic             [BeamWidth-1:0] beam;
+  logic             [         15:0] mad_floor;
+  logic             [         15:0] sq_head;
+  logic             [         15:0] cq_tail;
+  logic                             halted;
+  logic             [         15:0] err_index;
+  logic                             cmd_busy;
+  logic                             dma_idle;
+  logic                             cpl_valid;
+  cgn_cpl_t                         cpl;
+  logic                             fatal;
+  logic                             slot_cmd_valid;
+  cgn_slot_cmd_e                    slot_cmd_op;
+  logic             [          7:0] slot_cmd_slot;
+  dram_addr_t                       slot_cmd_addr;
+  logic                             slot_cmd_rsp_valid;
+  cgn_cmd_result_e                  slot_cmd_rsp;
+  cgn_slot_info_t                   slot_info          [NumSlots];
+  cgn_load_result_e                 slot_load_result   [NumSlots];
+  logic             [   CtxWidth:0] slot_refs          [NumSlots];
+  logic                             load_busy;
+  logic                             evt_slot_done;
+  logic                             evt_slot_empty;
+  logic                             seq_idle;
+  logic                             mxu_busy;
+  logic             [          1:0] perf_class;
+  logic                             dw_wait;
+
+  cgn_regs #(
+    .Cfg      (Cfg),
+    .reg_req_t(cgn_lite_req_t),
+    .reg_rsp_t(cgn_lite_rsp_t)
+  ) u_dut (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .reg_req_i           (req),
+    .reg_rsp_o           (rsp),
+    .irq_o               (irq),
+    .enable_o            (enable),
+    .sq_base_o           (sq_base),
+    .sq_size_o           (sq_size),
+    .sq_tail_o           (sq_tail),
+    .sq_reset_o          (sq_reset),
+    .cq_base_o           (cq_base),
+    .cq_size_o           (cq_size),
+    .cq_head_o           (cq_head),
+    .cq_reset_o          (cq_reset),
+    .beam_o              (beam),
+    .mad_floor_o         (mad_floor),
+    .sq_head_i           (sq_head),
+    .cq_tail_i           (cq_tail),
+    .halted_i            (halted),
+    .err_index_i         (err_index),
+    .cmd_busy_i          (cmd_busy),
+    .dma_idle_i          (dma_idle),
+    .cpl_valid_i         (cpl_valid),
+    .cpl_i               (cpl),
+    .fatal_i             (fatal),
+    .slot_cmd_valid_o    (slot_cmd_valid),
+    .slot_cmd_op_o       (slot_cmd_op),
+    .slot_cmd_slot_o     (slot_cmd_slot),
+    .slot_cmd_addr_o     (slot_cmd_addr),
+    .slot_cmd_rsp_valid_i(slot_cmd_rsp_valid),
+    .slot_cmd_rsp_i      (slot_cmd_rsp),
+    .slot_info_i         (slot_info),
+    .slot_load_result_i  (slot_load_result),
+    .slot_refs_i         (slot_refs),
+    .load_busy_i         (load_busy),
+    .evt_slot_done_i     (evt_slot_done),
+    .evt_slot_empty_i    (evt_slot_empty),
+    .seq_idle_i          (seq_idle),
+    .perf_mxu_busy_i     (mxu_busy),
+    .perf_class_i        (perf_class),
+    .perf_dw_wait_i      (dw_wait)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scoreboard and random source
+  // ---------------------------------------------------------------------------
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned cycle;
+  int unsigned seed_state;
+
+  function automatic int unsigned rnd(int unsigned range);
+    seed_state = seed_state ^ (seed_state << 13);
+    seed_state = seed_state ^ (seed_state >> 17);
+    seed_state = seed_state ^ (seed_state << 5);
+    return (range == 0) ? 0 : (seed_state % range);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  task automatic check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed <= 20) begin
+        $display("[%0d] FAIL %s", cycle, what);
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference model of the register map
+  // ---------------------------------------------------------------------------
+  bit                 m_enable;
+  logic        [39:0] m_sq_base;
+  logic        [39:0] m_cq_base;
+  logic        [39:0] m_model;
+  int unsigned        m_sq_size;
+  int unsigned        m_sq_tail;
+  int unsigned        m_cq_size;
+  int unsigned        m_cq_head;
+  logic        [ 5:0] m_events;
+  logic        [ 5:0] m_event_en;
+  logic        [31:0] m_counter      [14];
+  bit                 m_slot_pending;
+  logic        [ 1:0] m_slot_result;
+  int unsigned        m_beam_staged;
+  int unsigned        m_beam_active;
+  int unsigned        m_mad_staged;
+  int unsigned        m_mad_active;
+  bit                 m_sq_reset;
+  bit                 m_cq_reset;
+  bit                 m_slot_pulse;
+  bit                 m_bad_op;
+  bit                 m_bad_op_now;
+  logic        [ 2:0] m_slot_op;
+  logic        [ 7:0] m_slot_slot;
+
+  task automatic model_reset();
+    m_enable       = 0;
+    m_sq_base      = '0;
+    m_cq_base      = '0;
+    m_model        = '0;
+    m_sq_size      = 0;
+    m_sq_tail      = 0;
+    m_cq_size      = 0;
+    m_cq_head      = 0;
+    m_events       = '0;
+    m_event_en     = '0;
+    m_slot_pending = 0;
+    m_slot_result  = '0;
+    m_beam_staged  = 8;
+    m_beam_active  = 8;
+    m_mad_staged   = 1;
+    m_mad_active   = 1;
+    m_sq_reset     = 0;
+    m_cq_reset     = 0;
+    m_slot_pulse   = 0;
+    m_bad_op       = 0;
+    m_bad_op_now   = 0;
+    m_slot_op      = '0;
+    m_slot_slot    = '0;
+    for (int i = 0; i < 14; i++) begin
+      m_counter[i] = '0;
+    end
+  endtask
+
+  // Apply one accepted write; returns the response it must get
+  function automatic logic [1:0] model_write(logic [31:0] addr, logic [31:0] data, logic [3:0] strb,
+                                             ref logic [13:0] clear, ref logic [5:0] w1c);
+    logic [11:0] off;
+    bit          size_ok;
+    off     = addr[11:0];
+    size_ok = (data[15:0] == 0) || (data[15:0] >= 2 && data[15:0] <= 32768);
+    if (addr[1:0] != 0 || strb != 4'hF) begin
+      return AxiRespSlverr;
+    end
+    case (off)
+      12'h014: m_enable = data[0];
+      12'h020: w1c = data[5:0];
+      12'h024: m_event_en = data[5:0];
+      12'h028: clear = data[13:0];
+      12'h030: begin
+        if (m_enable) return AxiRespSlverr;
+        m_sq_base[31:5] = data[31:5];
+      end
+      12'h034: begin
+        if (m_enable) return AxiRespSlverr;
+        m_sq_base[39:32] = data[7:0];
+      end
+      12'h038: begin
+        if (m_enable || !size_ok) return AxiRespSlverr;
+        m_sq_size  = data[15:0];
+        m_sq_tail  = 0;
+        m_sq_reset = 1;
+      end
+      12'h03C: begin
+        if (data[15:0] >= m_sq_size) return AxiRespSlverr;
+        m_sq_tail = data[15:0];
+      end
+      12'h050: begin
+        if (m_enable) return AxiRespSlverr;
+        m_cq_base[31:5] = data[31:5];
+      end
+      12'h054: begin
+        if (m_enable) return AxiRespSlverr;
+        m_cq_base[39:32] = data[7:0];
+      end
+      12'h058: begin
+        if (m_enable || !size_ok) return AxiRespSlverr;
+        m_cq_size  = data[15:0];
+        m_cq_head  = 0;
+        m_cq_reset = 1;
+      end
+      12'h05C: begin
+        if (data[15:0] >= m_cq_size) return AxiRespSlverr;
+        m_cq_head = data[15:0];
+      end
+      12'h070: begin
+        m_slot_pending = 1;
+        if (data[2:0] < 1 || data[2:0] > 5) begin
+          m_bad_op = 1;
+        end else begin
+          m_slot_pulse = 1;
+        end
+        m_slot_op      = data[2:0];
+        m_slot_slot    = data[15:8];
+      end
+      12'h078: m_model[31:5] = data[31:5];
+      12'h07C: m_model[39:32] = data[7:0];
+      12'h0A0: begin
+        if (data[5:0] == 0 || data[5:0] > Cfg.MaxBeam) return AxiRespSlverr;
+        m_beam_staged = data[5:0];
+      end
+      12'h0A4: begin
+        if (data[15:0] == 0) return AxiRespSlverr;
+        m_mad_staged = data[15:0];
+      end
+      12'h0A8: begin
+        if (data[0]) begin
+          m_beam_active = m_beam_staged;
+          m_mad_active  = m_mad_staged;
+        end
+      end
+      default: return AxiRespSlverr;
+    endcase
+    return AxiRespOkay;
+  endfunction
+
+  // Value and response of a read decoded now
+  function automatic logic [33:0] model_read(logic [31:0] addr);
+    logic [11:0] off;
+    logic [31:0] v;
+    off = addr[11:0];
+    if (addr[1:0] != 0) begin
+      return {AxiRespSlverr, 32'd0};
+    end
+    case (off)
+      12'h000: v = 32'h4347_4E01;
+      12'h004: v = {8'(Cfg.NumLanes), 8'(Cfg.NumSlots), 8'(Cfg.SpadBanks), 8'(Cfg.ArrayDim)};
+      12'h008: v = Cfg.SpadBytes;
+      12'h00C: v = {8'(Cfg.RawAreas), 8'(Cfg.RobDepth), 8'(Cfg.MaxLayers), 8'(Cfg.MaxBeam)};
+      12'h010: v = {16'(Cfg.MaxFrames), 16'(Cfg.MaxSamples)};
+      12'h014: v = 32'(m_enable);
+      12'h018: v = {29'd0, load_busy, halted, !cmd_busy && dma_idle && seq_idle && !load_busy};
+      12'h01C: v = 32'(err_index);
+      12'h020: v = 32'(m_events);
+      12'h024: v = 32'(m_event_en);
+      12'h028: v = 0;
+      12'h030: v = {m_sq_base[31:5], 5'd0};
+      12'h034: v = 32'(m_sq_base[39:32]);
+      12'h038: v = m_sq_size;
+      12'h03C: v = m_sq_tail;
+      12'h040: v = 32'(sq_head);
+      12'h050: v = {m_cq_base[31:5], 5'd0};
+      12'h054: v = 32'(m_cq_base[39:32]);
+      12'h058: v = m_cq_size;
+      12'h05C: v = m_cq_head;
+      12'h060: v = 32'(cq_tail);
+      12'h070: v = 0;
+      12'h074: v = {m_slot_pending, 29'd0, m_slot_result};
+      12'h078: v = {m_model[31:5], 5'd0};
+      12'h07C: v = 32'(m_model[39:32]);
+      12'h0A0: v = m_beam_staged;
+      12'h0A4: v = m_mad_staged;
+      12'h0A8: v = 0;
+      12'h0AC: v = m_beam_active;
+      12'h0B0: v = m_mad_active;
+      default: begin
+        if (off >= 12'h080 && off < 12'h080 + 12'(4 * NumSlots)) begin
+          int unsigned s;
+          s = (off - 12'h080) / 4;
+          v = 32'(slot_info[s].state) | (32'(slot_info[s].verified) << 2) |
+              (32'(slot_load_result[s]) << 4) | (32'(slot_refs[s]) << 8);
+        end else if (off >= 12'h100 && off < 12'h100 + 12'(4 * 14)) begin
+          v = m_counter[(off-12'h100)/4];
+        end else begin
+          return {AxiRespSlverr, 32'd0};
+        end
+      end
+    endcase
+    return {AxiRespOkay, v};
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stimulus
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] Offsets[40] = '{
+      12'h000,
+      12'h004,
+      12'h008,
+      12'h00C,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h01C,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h02C,
+      12'h030,
+      12'h034,
+      12'h038,
+      12'h03C,
+      12'h040,
+      12'h044,
+      12'h050,
+      12'h054,
+      12'h058,
+      12'h05C,
+      12'h060,
+      12'h070,
+      12'h074,
+      12'h078,
+      12'h07C,
+      12'h080,
+      12'h084,
+      12'h08C,
+      12'h090,
+      12'h0A0,
+      12'h0A4,
+      12'h0A8,
+      12'h0AC,
+      12'h0B0,
+      12'h100,
+      12'h120,
+      12'h134,
+      12'h138
+  };
+
+  function automatic logic [31:0] pick_addr();
+    logic [31:0] addr;
+    addr = 32'(Offsets[rnd(40)]);
+    if (chance(3)) begin
+      addr[1:0] = 2'(1 + rnd(3));
+    end
+    return addr;
+  endfunction
+
+  function automatic logic [31:0] pick_data(logic [31:0] addr);
+    case (rnd(
+        6
+    ))
+      0: return $urandom();
+      1: return 32'(rnd(4));
+      2: return 32'(rnd(40));
+      3: return (m_sq_size > 0 && chance(50)) ? 32'(rnd(m_sq_size + 1)) : 32'(rnd(m_cq_size + 1));
+      4: return chance(50) ? 32'd32768 + 32'(rnd(3)) - 32'd1 : 32'h0001_0000 - 32'(rnd(2));
+      default: return (addr[11:0] == 12'h070) ? {16'd0, 8'(rnd(6)), 5'd0, 3'(rnd(8))} : 32'h3F;
+    endcase
+  endfunction
+
+  bit                 aw_fired;
+  bit                 w_fired;
+  bit                 ar_fired;
+  bit                 b_fired;
+  bit                 r_fired;
+  logic        [31:0] pend_waddr;
+  logic        [31:0] pend_wdata;
+  logic        [ 3:0] pend_wstrb;
+  bit                 wr_pending;
+  logic        [ 1:0] b_exp           [$];
+  logic        [33:0] r_exp           [$];
+  logic        [31:0] r_addr_pending  [$];
+  int unsigned        slot_rsp_delay;
+  bit                 slot_rsp_armed;
+  int unsigned        same_cycle_hits;
+  int unsigned        bad_ops_seen;
+
+  task automatic drive();
+    // Write address and data, presented independently
+    if (aw_fired) begin
+      req.aw_valid = 1'b0;
+    end
+    if (w_fired) begin
+      req.w_valid = 1'b0;
+    end
+    if (!req.aw_valid && !req.w_valid && chance(30)) begin
+      logic [31:0] addr;
+      addr         = pick_addr();
+      req.aw.addr  = addr;
+      req.w.data   = pick_data(addr);
+      req.w.strb   = chance(95) ? 4'hF : 4'(rnd(16));
+      req.aw_valid = chance(70);
+      req.w_valid  = !req.aw_valid || chance(70);
+    end else begin
+      if (!req.aw_valid && !aw_fired && req.w_valid && chance(50)) begin
+        req.aw_valid = 1'b1;
+      end
+      if (!req.w_valid && !w_fired && req.aw_valid && chance(50)) begin
+        req.w_valid = 1'b1;
+      end
+    end
+    if (ar_fired) begin
+      req.ar_valid = 1'b0;
+    end
+    if (!req.ar_valid && chance(30)) begin
+      req.ar.addr  = chance(30) ? req.aw.addr : pick_addr();
+      req.ar_valid = 1'b1;
+    end
+    req.b_ready     = chance(70);
+    req.r_ready     = chance(70);
+
+    // Block-side inputs
+    cpl_valid       = chance(10);
+    cpl             = '0;
+    cpl.status      = 8'(rnd(6));
+    cpl.flags       = 8'(rnd(4));
+    cpl.saturations = 16'(chance(50) ? rnd(5) : rnd(65536));
+    cpl.tag         = $urandom();
+    fatal           = chance(2);
+    evt_slot_done   = chance(2);
+    evt_slot_empty  = chance(2);
+    perf_class      = 2'(rnd(4));
+    mxu_busy        = chance(60);
+    dw_wait         = chance(20);
+    if (chance(5)) begin
+      sq_head   = 16'(rnd(65536));
+      cq_tail   = 16'(rnd(65536));
+      err_index = 16'(rnd(65536));
+      halted    = chance(20);
+      cmd_busy  = chance(50);
+      dma_idle  = chance(50);
+      seq_idle  = chance(50);
+      load_busy = chance(30);
+      for (int s = 0; s < int'(NumSlots); s++) begin
+        slot_info[s]          = '0;
+        slot_info[s].state    = cgn_slot_state_e'(rnd(4));
+        slot_info[s].verified = chance(50);
+        slot_info[s].layers   = 6'(rnd(33));
+        slot_load_result[s]   = cgn_load_result_e'(rnd(7));
+        slot_refs[s]          = 5'(rnd(17));
+      end
+    end
+
+    // Slot command responder, one or two cycles after the pulse
+    slot_cmd_rsp_valid = 1'b0;
+    if (slot_rsp_armed) begin
+      if (slot_rsp_delay == 0) begin
+        slot_cmd_rsp_valid = 1'b1;
+        slot_cmd_rsp       = cgn_cmd_result_e'(rnd(4));
+        slot_rsp_armed     = 0;
+      end else begin
+        slot_rsp_delay--;
+      end
+    end
+  endtask
+
+  task automatic sample ();
+    logic [13:0] clear;
+    logic [ 5:0] w1c;
+    logic [ 5:0] set;
+    logic [31:0] inc       [14];
+    bit          write_now;
+    bit          read_now;
+
+    // Outputs reflect the model after the previous edge
+    check(enable == m_enable && sq_base == m_sq_base && cq_base == m_cq_base, "ring base and enable outputs");
+    check(sq_size == 16'(m_sq_size) && sq_tail == 16'(m_sq_tail), "submission ring outputs");
+    check(cq_size == 16'(m_cq_size) && cq_head == 16'(m_cq_head), "completion ring outputs");
+    check(sq_reset == m_sq_reset && cq_reset == m_cq_reset, "ring reset pulses");
+    check(beam == 6'(m_beam_active) && mad_floor == 16'(m_mad_active), "committed shadow outputs");
+    check(irq == |(m_events & m_event_en), "interrupt level");
+    check(slot_cmd_valid == m_slot_pulse, "slot command pulse");
+    if (slot_cmd_valid) begin
+      check(
+          slot_cmd_op == cgn_slot_cmd_e'(m_slot_op) && slot_cmd_slot == m_slot_slot &&
+            slot_cmd_addr == m_model,
+          "slot command payload");
+      slot_rsp_armed = 1;
+      slot_rsp_delay = rnd(2);
+    end
+    m_sq_reset   = 0;
+    m_cq_reset   = 0;
+    m_slot_pulse = 0;
+    m_bad_op_now = m_bad_op;
+    m_bad_op     = 0;
+
+    // Reads accepted at the previous edge are decoded now
+    while (r_addr_pending.size() != 0) begin
+      r_exp.push_back(model_read(r_addr_pending.pop_front()));
+    end
+
+    // Handshakes at the coming edge
+    aw_fired  = req.aw_valid && rsp.aw_ready;
+    w_fired   = req.w_valid && rsp.w_ready;
+    ar_fired  = req.ar_valid && rsp.ar_ready;
+    b_fired   = rsp.b_valid && req.b_ready;
+    r_fired   = rsp.r_valid && req.r_ready;
+    write_now = aw_fired && w_fired;
+    read_now  = ar_fired;
+    check(aw_fired == w_fired, "address and data taken together");
+    if (read_now && req.aw_valid && req.w_valid) begin
+      check(write_now, "a read never passes a write presented with it");
+      same_cycle_hits += write_now;
+    end
+
+    if (b_fired) begin
+      if (b_exp.size() == 0) begin
+        check(0, "write response expected");
+      end else begin
+        logic [1:0] exp;
+        exp = b_exp.pop_front();
+        check(rsp.b_resp == exp, $sformatf("write response, got %0d want %0d", rsp.b_resp, exp));
+      end
+    end
+    if (r_fired) begin
+      if (r_exp.size() == 0) begin
+        check(0, "read response expected");
+      end else begin
+        logic [33:0] exp;
+        exp = r_exp.pop_front();
+        check({rsp.r.resp, rsp.r.data} == exp, $sformatf(
+              "read data, got %0d %h want %0d %h", rsp.r.resp, rsp.r.data, exp[33:32], exp[31:0]));
+      end
+    end
+
+    // Model update for the coming edge: writes first, then events and counters
+    clear = '0;
+    w1c   = '0;
+    if (write_now) begin
+      b_exp.push_back(model_write(req.aw.addr, req.w.data, req.w.strb, clear, w1c));
+    end
+    if (read_now) begin
+      r_addr_pending.push_back(req.ar.addr);
+    end
+
+    set    = '0;
+    set[0] = cpl_valid;
+    set[1] = cpl_valid && cpl.status != 0;
+    set[2] = fatal;
+    set[3] = evt_slot_done;
+    set[4] = (slot_cmd_rsp_valid && slot_cmd_rsp != CmdResultOk) || m_bad_op_now;
+    set[5] = evt_slot_empty;
+    m_events = (m_events & ~w1c) | set;
+
+    for (int i = 0; i < 14; i++) begin
+      inc[i] = 0;
+    end
+    if (cpl_valid) begin
+      if (cpl.status < 5) begin
+        inc[cpl.status] = 1;
+      end
+      inc[6] = 32'(cpl.saturations);
+      inc[7] = 32'(cpl.flags[1]);
+    end
+    inc[5]  = 32'((slot_cmd_rsp_valid && slot_cmd_rsp != CmdResultOk) || m_bad_op_now);
+    inc[8]  = 1;
+    inc[9]  = 32'(perf_class == 1);
+    inc[10] = 32'(perf_class == 1 && mxu_busy);
+    inc[11] = 32'(perf_class == 2);
+    inc[12] = 32'(perf_class == 2 && mxu_busy);
+    inc[13] = 32'(dw_wait);
+    for (int i = 0; i < 14; i++) begin
+      m_counter[i] = (clear[i] ? 32'd0 : m_counter[i]) + inc[i];
+    end
+    if (slot_cmd_rsp_valid) begin
+      m_slot_pending = 0;
+      m_slot_result  = slot_cmd_rsp;
+    end
+    if (m_bad_op_now) begin
+      m_slot_pending = 0;
+      m_slot_result  = CmdResultRange;
+      bad_ops_seen++;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and main loop
+  // ---------------------------------------------------------------------------
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  initial begin
+    seed_state = 32'h2468_ACE1;
+    void'($urandom(seed_state));
+    passed             = 0;
+    failed             = 0;
+    cycle              = 0;
+    same_cycle_hits    = 0;
+    bad_ops_seen = 0;
+    rst_n              = 1'b0;
+    req                = '0;
+    cpl_valid          = 0;
+    cpl                = '0;
+    fatal              = 0;
+    evt_slot_done      = 0;
+    evt_slot_empty     = 0;
+    perf_class         = 0;
+    mxu_busy           = 0;
+    dw_wait            = 0;
+    sq_head            = 0;
+    cq_tail            = 0;
+    err_index          = 0;
+    halted             = 0;
+    cmd_busy           = 0;
+    dma_idle           = 1;
+    seq_idle           = 1;
+    load_busy          = 0;
+    slot_cmd_rsp_valid = 0;
+    slot_cmd_rsp       = CmdResultOk;
+    for (int s = 0; s < int'(NumSlots); s++) begin
+      slot_info[s]        = '0;
+      slot_load_result[s] = LoadResultNone;
+      slot_refs[s]        = '0;
+    end
+    aw_fired = 0;
+    w_fired = 0;
+    ar_fired = 0;
+    slot_rsp_armed = 0;
+    slot_rsp_delay = 0;
+    model_reset();
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    while (cycle < Cycles) begin
+      if (cycle != 0) begin
+        @(negedge clk);
+      end
+      cycle++;
+      if (cycle > Watchdog) begin
+        $fatal(1, "watchdog expired");
+      end
+      drive();
+      #1;
+      sample ();
+    end
+
+    check(same_cycle_hits != 0, "same-cycle read and write covered");
+    check(bad_ops_seen != 0, "unknown slot command covered");
+    $display("regs test done, %0d same-cycle read and write pairs", same_cycle_hits);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0) begin
+      $fatal(1, "regs test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/regs/cgn_regs.sv
