@@ -1,0 +1,102 @@
+// =============================================================================
+// cgn_beam_pkg.sv
+// Decoder lane types, constants and arithmetic helpers
+// =============================================================================
+
+package cgn_beam_pkg;
+
+  // ---------------------------------------------------------------------------
+  // Widths and constants
+  // ---------------------------------------------------------------------------
+  localparam int unsigned LogpWidth = 16;
+  localparam int unsigned HashMaxWidth = 48;
+  localparam int unsigned RankWidth = 5;
+  localparam int unsigned ClassWidth = 3;
+  localparam int unsigned BpWordWidth = 256;
+  localparam int unsigned BpEntryWidth = 8;
+
+  typedef logic signed [LogpWidth-1:0] logp_t;
+  typedef logic [HashMaxWidth-1:0] hash_t;
+  typedef logic [RankWidth-1:0] rank_t;
+  typedef logic [ClassWidth-1:0] class_t;
+
+  localparam logp_t LogZero = logp_t'(-32768);
+  localparam logp_t LogOne = logp_t'(0);
+  localparam logp_t LogMax = logp_t'(32767);
+
+  // Feedback of the primitive x^48 + x^47 + x^21 + x^20 + 1. The start value is not all
+  // ones, because from all ones a prefix with a leading T collides with the same prefix
+  // without it once 24 bases have been shifted in.
+  localparam hash_t HashPoly = 48'h8000_0030_0001;
+  localparam hash_t HashInit = 48'h9E37_79B9_7F4A;
+
+  // ---------------------------------------------------------------------------
+  // Queue entry and survivor
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    hash_t  hash;
+    hash_t  parent_hash;
+    class_t last;
+    logp_t  pb;
+    logp_t  pnb;
+    logp_t  score;
+    rank_t  parent;
+    class_t emit;
+  } cgn_beam_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Arithmetic
+  // ---------------------------------------------------------------------------
+  typedef logic signed [LogpWidth+1:0] logp_wide_t;
+
+  localparam logp_wide_t WideMin = logp_wide_t'(-32768);
+  localparam logp_wide_t WideMax = logp_wide_t'(32767);
+
+  function automatic logp_t sat_logp(logp_wide_t value);
+    if (value < WideMin) begin
+      return LogZero;
+    end
+    if (value > WideMax) begin
+      return LogMax;
+    end
+    return value[LogpWidth-1:0];
+  endfunction
+
+  function automatic logp_t add_logp(logp_t value, logp_t logprob);
+    if (value == LogZero || logprob == LogZero) begin
+      return LogZero;
+    end
+    return sat_logp(logp_wide_t'(value) + logp_wide_t'(logprob));
+  endfunction
+
+  function automatic logp_t renorm_logp(logp_t value, logp_t best);
+    if (value == LogZero) begin
+      return LogZero;
+    end
+    return sat_logp(logp_wide_t'(value) - logp_wide_t'(best));
+  endfunction
+
+  // Two CRC steps over the bits of class - 1, high bit first
+  function automatic hash_t hash_extend(hash_t hash, class_t base, int unsigned width);
+    hash_t       mask;
+    hash_t       next;
+    logic  [1:0] symbol;
+    logic        feedback;
+    mask   = hash_t'((64'd1 << width) - 64'd1);
+    next   = hash & mask;
+    symbol = 2'(base - 3'd1);
+    for (int b = 1; b >= 0; b--) begin
+      feedback = next[width-1] ^ symbol[b];
+      next     = (next << 1) & mask;
+      if (feedback) begin
+        next = next ^ (HashPoly & mask);
+      end
+    end
+    return next;
+  endfunction
+
+  function automatic hash_t hash_empty(int unsigned width);
+    return HashInit & hash_t'((64'd1 << width) - 64'd1);
+  endfunction
+
+endpackage

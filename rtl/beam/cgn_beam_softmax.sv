@@ -1,0 +1,191 @@
+// =============================================================================
+// cgn_beam_softmax.sv
+// Per-frame Q5.10 log-softmax running ahead of the search
+// =============================================================================
+
+module cgn_beam_softmax
+  import cgn_pkg::*;
+  import cgn_beam_pkg::*;
+#(
+    parameter cgn_cfg_t Cfg = CgnBuildCfg
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             start_i,
+    input  logic [           FrameWidth-1:0] frames_i,
+    output logic                             rd_en_o,
+    output logic [           FrameWidth-2:0] rd_frame_o,
+    input  logic [NumClasses*LogitWidth-1:0] rd_data_i,
+    output logic                             wr_en_o,
+    output logic [           FrameWidth-2:0] wr_frame_o,
+    output logic [NumClasses*LogitWidth-1:0] wr_data_o,
+    output logic                             y_valid_o,
+    output logic [NumClasses*LogitWidth-1:0] y_o,
+    input  logic                             y_ready_i,
+    output logic                             idle_o
+);
+
+  localparam int unsigned VecWidth = NumClasses * LogitWidth;
+  localparam int unsigned AheadFrames = 4;
+  localparam int unsigned AheadWidth = $clog2(AheadFrames + 1);
+  localparam int unsigned ChainSteps = NumClasses - 1;
+  localparam int unsigned Latency = 2 * ChainSteps + 1;
+
+  typedef logic [VecWidth-1:0] vec_t;
+  typedef logic [FrameWidth-2:0] frame_t;
+
+  logic   [FrameWidth-1:0] issued_q;
+  logic   [FrameWidth-1:0] frames_q;
+  logic   [AheadWidth-1:0] in_flight_q;
+  logic   [AheadWidth-1:0] fifo_count;
+  logic                    issue;
+  logic                    push;
+  logic                    fifo_ready;
+
+  logic   [   Latency-1:0] valid_q;
+  vec_t                    logits_q    [ 1:Latency-1];
+  vec_t                    stage_logits[     Latency];
+  frame_t                  frame_q     [     Latency];
+  logp_t                   partial     [ChainSteps+1];
+
+  vec_t                    lp;
+  vec_t                    lp_q;
+  frame_t                  lp_frame_q;
+  logic                    lp_valid_q;
+
+  function automatic logp_t class_logit(vec_t vec, int unsigned cls);
+    return logp_t'(vec[cls*LogitWidth+:LogitWidth]);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Frame issue with credits
+  // ---------------------------------------------------------------------------
+  assign issue = (issued_q != frames_q) &&
+                 ((AheadWidth + 1)'(in_flight_q) + (AheadWidth + 1)'(fifo_count) <
+                  (AheadWidth + 1)'(AheadFrames));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q    <= '0;
+      frames_q    <= '0;
+      in_flight_q <= '0;
+    end else begin
+      if (start_i) begin
+        issued_q <= '0;
+        frames_q <= frames_i;
+      end else if (issue) begin
+        issued_q <= issued_q + 1'b1;
+      end
+      if (issue && !push) begin
+        in_flight_q <= in_flight_q + 1'b1;
+      end else if (push && !issue) begin
+        in_flight_q <= in_flight_q - 1'b1;
+      end
+    end
+  end
+
+  assign rd_en_o    = issue;
+  assign rd_frame_o = issued_q[FrameWidth-2:0];
+
+  // ---------------------------------------------------------------------------
+  // Normalizer chain
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q    <= '0;
+      lp_valid_q <= 1'b0;
+    end else begin
+      valid_q    <= {valid_q[Latency-2:0], issue};
+      lp_valid_q <= valid_q[Latency-1];
+    end
+  end
+
+  // RAM data arrives in stage 0, one cycle after the read
+  always_ff @(posedge clk_i) begin
+    frame_q[0] <= rd_frame_o;
+    for (int s = 1; s < Latency; s++) begin
+      frame_q[s]  <= frame_q[s-1];
+      logits_q[s] <= stage_logits[s-1];
+    end
+  end
+
+  always_comb begin
+    stage_logits[0] = rd_data_i;
+    for (int s = 1; s < Latency; s++) begin
+      stage_logits[s] = logits_q[s];
+    end
+  end
+
+  assign partial[0] = class_logit(rd_data_i, 0);
+
+  for (genvar step = 0; step < ChainSteps; step++) begin : g_chain
+    cgn_beam_logadd u_logadd (
+        .clk_i   (clk_i),
+        .enable_i(1'b1),
+        .a_i     (partial[step]),
+        .b_i     (class_logit(stage_logits[2*step], step + 1)),
+        .sum_o   (partial[step+1])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Log-probabilities
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      lp[c*LogitWidth+:LogitWidth] = sat_logp(logp_wide_t'(class_logit(stage_logits[Latency-1], c))
+                                              - logp_wide_t'(partial[ChainSteps]));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lp_q       <= lp;
+    lp_frame_q <= frame_q[Latency-1];
+  end
+
+  assign push       = lp_valid_q;
+  assign wr_en_o    = lp_valid_q;
+  assign wr_frame_o = lp_frame_q;
+  assign wr_data_o  = lp_q;
+
+  // ---------------------------------------------------------------------------
+  // Frames waiting for the search
+  // ---------------------------------------------------------------------------
+  cgn_fifo #(
+      .T    (vec_t),
+      .Depth(AheadFrames)
+  ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (fifo_ready),
+      .in_data_i  (lp_q),
+      .out_valid_o(y_valid_o),
+      .out_ready_i(y_ready_i),
+      .out_data_o (y_o),
+      .count_o    (fifo_count)
+  );
+
+  assign idle_o = (issued_q == frames_q) && (in_flight_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_frames_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> int'(frames_i) <= Cfg.MaxFrames);
+
+  a_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_ready);
+
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o && !y_valid_o);
+
+  a_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (AheadWidth + 1)'(in_flight_q) + (AheadWidth + 1)'(fifo_count) <= (AheadWidth + 1)'(AheadFrames));
+`endif
+
+endmodule

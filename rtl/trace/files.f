@@ -1,0 +1,1 @@
+rtl/trace/cgn_trace.sv
