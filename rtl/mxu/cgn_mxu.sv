@@ -1,0 +1,486 @@
+// =============================================================================
+// cgn_mxu.sv
+// Systolic array unit with passes, accumulators and output buffer
+// =============================================================================
+
+module cgn_mxu
+  import cgn_pkg::*;
+#(
+  parameter cgn_cfg_t Cfg = CgnBuildCfg
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  logic                                pass_valid_i,
+  input  cgn_pass_cmd_t                       pass_i,
+  output logic                                pass_ready_o,
+  input  logic                                vec_valid_i,
+  input  logic          [ Cfg.ArrayDim*8-1:0] vec_i,
+  output logic                                vec_ready_o,
+  input  logic                                tile_row_valid_i,
+  input  logic          [ Cfg.ArrayDim*8-1:0] tile_row_i,
+  output logic                                tile_row_ready_o,
+  output logic                                sum_valid_o,
+  output logic          [Cfg.ArrayDim*32-1:0] sum_o,
+  input  logic                                sum_ready_i,
+  output logic                                busy_o,
+  output logic                                idle_o
+);
+
+  localparam int unsigned Dim = Cfg.ArrayDim;
+  localparam int unsigned VecWidth = Dim * 8;
+  localparam int unsigned SumWidth = Dim * 32;
+  localparam int unsigned PsumWidth = $clog2(Dim) + 16;
+  localparam int unsigned RowWidth = $clog2(Dim);
+  localparam int unsigned AccDepth = Cfg.AccDepth;
+  localparam int unsigned AccAddrWidth = $clog2(AccDepth);
+  localparam int unsigned StepWidth = $bits(pass_i.count);
+
+  // Cycles from the input register to the de-skewed partial sums
+  localparam int unsigned ArrayLatency = 2 * Dim + 1;
+
+  // A bank may be reloaded once the last vector that used it has passed
+  // row 0; later rows are written later, one per cycle.
+  localparam int unsigned DrainCycles = Dim;
+  localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
+
+  // Output buffer covers the round trip from admission to credit return
+  localparam int unsigned OutDepth = 2 * Dim + 16;
+  localparam int unsigned OutPtrWidth = $clog2(OutDepth);
+  localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
+  localparam int unsigned FlightWidth = $clog2(ArrayLatency + 8);
+
+  typedef struct packed {
+    logic [StepWidth-1:0] count;
+    logic                 first;
+    logic                 last;
+  } pass_entry_t;
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    first;
+    logic                    last;
+    logic [AccAddrWidth-1:0] addr;
+  } step_tag_t;
+
+  // ---------------------------------------------------------------------------
+  // Pass queue
+  // ---------------------------------------------------------------------------
+  pass_entry_t pass_entry;
+  pass_entry_t head;
+  logic        head_valid;
+  logic        pass_end;
+
+  assign pass_entry = '{count: pass_i.count, first: pass_i.first, last: pass_i.last};
+
+  cgn_fifo #(
+    .T    (pass_entry_t),
+    .Depth(2)
+  ) u_pass_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (pass_valid_i),
+    .in_ready_o (pass_ready_o),
+    .in_data_i  (pass_entry),
+    .out_valid_o(head_valid),
+    .out_ready_i(pass_end),
+    .out_data_o (head),
+    // verilator lint_off PINCONNECTEMPTY
+    // Occupancy is not needed, the head valid is enough
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+  logic [            1:0] bank_full_q;
+  logic [ DrainWidth-1:0] drain_q     [2];
+  logic                   run_bank_q;
+  logic [  StepWidth-1:0] step_q;
+  logic [OutCntWidth-1:0] reserved_q;
+  logic                   credit_ok;
+  logic                   pass_go;
+  logic                   zero_pass;
+  logic                   admit;
+  logic                   last_step;
+  logic                   sum_pop;
+
+  assign credit_ok   = (reserved_q < OutCntWidth'(OutDepth));
+  assign pass_go     = head_valid && bank_full_q[run_bank_q];
+  assign zero_pass   = pass_go && (head.count == '0);
+  assign vec_ready_o = pass_go && (head.count != '0) && (!head.last || credit_ok);
+  assign admit       = vec_valid_i && vec_ready_o;
+  assign last_step   = (step_q == head.count - 1'b1);
+  assign pass_end    = zero_pass || (admit && last_step);
+  assign busy_o      = admit;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q     <= '0;
+      run_bank_q <= 1'b0;
+    end else begin
+      if (pass_end) begin
+        step_q     <= '0;
+        run_bank_q <= !run_bank_q;
+      end else if (admit) begin
+        step_q <= step_q + 1'b1;
+      end
+    end
+  end
+
+  // Output credits, taken at admission of a last-pass vector
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      case ({
+        admit && head.last, sum_pop
+      })
+        2'b10:   reserved_q <= reserved_q + 1'b1;
+        2'b01:   reserved_q <= reserved_q - 1'b1;
+        default: reserved_q <= reserved_q;
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tile loader
+  // ---------------------------------------------------------------------------
+  logic                load_bank_q;
+  logic [RowWidth-1:0] load_row_q;
+  logic                row_take;
+  logic                wgt_we_q;
+  logic                wgt_bank_q;
+  logic [RowWidth-1:0] wgt_row_q;
+  logic [VecWidth-1:0] wgt_data_q;
+
+  assign tile_row_ready_o = !bank_full_q[load_bank_q] && (drain_q[load_bank_q] == '0);
+  assign row_take         = tile_row_valid_i && tile_row_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_bank_q <= 1'b0;
+      load_row_q  <= '0;
+      wgt_we_q    <= 1'b0;
+      wgt_bank_q  <= 1'b0;
+      wgt_row_q   <= '0;
+    end else begin
+      wgt_we_q <= row_take;
+      if (row_take) begin
+        wgt_bank_q <= load_bank_q;
+        wgt_row_q  <= load_row_q;
+        load_row_q <= load_row_q + 1'b1;
+        if (load_row_q == RowWidth'(Dim - 1)) begin
+          load_bank_q <= !load_bank_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_take) begin
+      wgt_data_q <= tile_row_i;
+    end
+  end
+
+  // Bank state, filled by the loader and released at the end of its pass
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    logic fill_done;
+    logic release_bank;
+    logic use_bank;
+
+    assign fill_done = row_take && (load_bank_q == bank[0]) && (load_row_q == RowWidth'(Dim - 1));
+    assign release_bank = pass_end && (run_bank_q == bank[0]);
+    assign use_bank = admit && (run_bank_q == bank[0]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bank_full_q[bank] <= 1'b0;
+        drain_q[bank]     <= '0;
+      end else begin
+        if (fill_done) begin
+          bank_full_q[bank] <= 1'b1;
+        end else if (release_bank) begin
+          bank_full_q[bank] <= 1'b0;
+        end
+        if (use_bank) begin
+          drain_q[bank] <= DrainWidth'(DrainCycles);
+        end else if (drain_q[bank] != '0) begin
+          drain_q[bank] <= drain_q[bank] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Array
+  // ---------------------------------------------------------------------------
+  logic [     VecWidth-1:0] in_vec_q;
+  logic                     in_bank_q;
+  logic [Dim*PsumWidth-1:0] psum;
+
+  always_ff @(posedge clk_i) begin
+    in_vec_q  <= admit ? vec_i : '0;
+    in_bank_q <= run_bank_q;
+  end
+
+  cgn_mxu_array #(
+    .Cfg      (Cfg),
+    .PsumWidth(PsumWidth)
+  ) u_array (
+    .clk_i     (clk_i),
+    .in_vec_i  (in_vec_q),
+    .in_bank_i (in_bank_q),
+    .wgt_we_i  (wgt_we_q),
+    .wgt_bank_i(wgt_bank_q),
+    .wgt_row_i (wgt_row_q),
+    .wgt_data_i(wgt_data_q),
+    .psum_o    (psum)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Step tags, delayed to meet the partial sums at the accumulator
+  // ---------------------------------------------------------------------------
+  step_tag_t tag_q    [ArrayLatency];
+  step_tag_t read_tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 0; stage < ArrayLatency; stage++) begin
+        tag_q[stage] <= '0;
+      end
+    end else begin
+      tag_q[0] <= '{
+        valid: admit,
+        first: head.first,
+        last: head.last,
+        addr: step_q[AccAddrWidth-1:0]
+      };
+      for (int stage = 1; stage < ArrayLatency; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  assign read_tag = tag_q[ArrayLatency-1];
+
+  // ---------------------------------------------------------------------------
+  // Accumulator: read, add, write
+  // ---------------------------------------------------------------------------
+  step_tag_t                    add_tag_q;
+  logic                         write_valid_q;
+  logic                         write_last_q;
+  logic      [AccAddrWidth-1:0] write_addr_q;
+  logic                         add_fwd_write_q;
+  logic                         add_fwd_old_q;
+  logic      [    SumWidth-1:0] acc_rdata;
+  logic      [    SumWidth-1:0] acc_prev;
+  logic      [    SumWidth-1:0] acc_sum;
+  logic      [    SumWidth-1:0] write_sum_q;
+  logic      [    SumWidth-1:0] old_sum_q;
+  logic                         fwd_write;
+  logic                         fwd_old;
+  logic                         acc_write;
+  logic                         out_push;
+
+  // A read in the cycle of the write to the same row returns the old word,
+  // and the row in the add stage is not written yet, so both are forwarded.
+  assign fwd_write = add_tag_q.valid && !add_tag_q.last && (add_tag_q.addr == read_tag.addr);
+  assign fwd_old   = write_valid_q && !write_last_q && (write_addr_q == read_tag.addr);
+
+  assign acc_write = write_valid_q && !write_last_q;
+  assign out_push  = write_valid_q && write_last_q;
+
+  cgn_ram_1r1w #(
+    .Width(SumWidth),
+    .Depth(AccDepth)
+  ) u_acc_ram (
+    .clk_i    (clk_i),
+    .rd_en_i  (read_tag.valid && !read_tag.first),
+    .rd_addr_i(read_tag.addr),
+    .rd_data_o(acc_rdata),
+    .wr_en_i  (acc_write),
+    .wr_addr_i(write_addr_q),
+    .wr_data_i(write_sum_q)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_tag_q       <= '0;
+      write_valid_q   <= 1'b0;
+      write_last_q    <= 1'b0;
+      write_addr_q    <= '0;
+      add_fwd_write_q <= 1'b0;
+      add_fwd_old_q   <= 1'b0;
+    end else begin
+      add_tag_q       <= read_tag;
+      write_valid_q   <= add_tag_q.valid;
+      write_last_q    <= add_tag_q.last;
+      write_addr_q    <= add_tag_q.addr;
+      add_fwd_write_q <= fwd_write;
+      add_fwd_old_q   <= fwd_old;
+    end
+  end
+
+  always_comb begin
+    if (add_tag_q.first) begin
+      acc_prev = '0;
+    end else if (add_fwd_write_q) begin
+      acc_prev = write_sum_q;
+    end else if (add_fwd_old_q) begin
+      acc_prev = old_sum_q;
+    end else begin
+      acc_prev = acc_rdata;
+    end
+  end
+
+  for (genvar lane = 0; lane < Dim; lane++) begin : g_lane_add
+    logic signed [PsumWidth-1:0] partial;
+
+    assign partial              = psum[PsumWidth*lane+:PsumWidth];
+    assign acc_sum[32*lane+:32] = acc_prev[32*lane+:32] + 32'(partial);
+  end
+
+  always_ff @(posedge clk_i) begin
+    write_sum_q <= acc_sum;
+    old_sum_q   <= write_sum_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output buffer
+  // ---------------------------------------------------------------------------
+  logic [OutPtrWidth-1:0] out_wr_ptr_q;
+  logic [OutPtrWidth-1:0] out_rd_ptr_q;
+  logic [OutCntWidth-1:0] out_count_q;
+  logic                   out_shown_q;
+  logic                   out_read;
+
+  function automatic logic [OutPtrWidth-1:0] next_out_ptr(logic [OutPtrWidth-1:0] ptr);
+    if (ptr == OutPtrWidth'(OutDepth - 1)) begin
+      return '0;
+    end
+    return ptr + 1'b1;
+  endfunction
+
+  assign sum_valid_o = out_shown_q;
+  assign sum_pop     = out_shown_q && sum_ready_i;
+  assign out_read    = (out_count_q != '0) && (!out_shown_q || sum_ready_i);
+
+  cgn_ram_1r1w #(
+    .Width(SumWidth),
+    .Depth(OutDepth)
+  ) u_out_ram (
+    .clk_i    (clk_i),
+    .rd_en_i  (out_read),
+    .rd_addr_i(out_rd_ptr_q),
+    .rd_data_o(sum_o),
+    .wr_en_i  (out_push),
+    .wr_addr_i(out_wr_ptr_q),
+    .wr_data_i(write_sum_q)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_wr_ptr_q <= '0;
+      out_rd_ptr_q <= '0;
+      out_count_q  <= '0;
+      out_shown_q  <= 1'b0;
+    end else begin
+      if (out_push) begin
+        out_wr_ptr_q <= next_out_ptr(out_wr_ptr_q);
+      end
+      if (out_read) begin
+        out_rd_ptr_q <= next_out_ptr(out_rd_ptr_q);
+      end
+      case ({
+        out_push, out_read
+      })
+        2'b10:   out_count_q <= out_count_q + 1'b1;
+        2'b01:   out_count_q <= out_count_q - 1'b1;
+        default: out_count_q <= out_count_q;
+      endcase
+      if (out_read) begin
+        out_shown_q <= 1'b1;
+      end else if (sum_pop) begin
+        out_shown_q <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  logic [FlightWidth-1:0] flight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_q <= '0;
+    end else begin
+      case ({
+        admit, write_valid_q
+      })
+        2'b10:   flight_q <= flight_q + 1'b1;
+        2'b01:   flight_q <= flight_q - 1'b1;
+        default: flight_q <= flight_q;
+      endcase
+    end
+  end
+
+  assign idle_o = !head_valid && (flight_q == '0) && (reserved_q == '0);
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (AccDepth == (1 << AccAddrWidth))
+    else $fatal(1, "cgn_mxu accumulator depth must be a power of two");
+  end
+
+  a_pass_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pass_valid_i && !pass_ready_o |=> pass_valid_i && $stable(
+    pass_i
+  ));
+
+  a_vec_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    vec_valid_i && !vec_ready_o |=> vec_valid_i && $stable(
+    vec_i
+  ));
+
+  a_tile_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tile_row_valid_i && !tile_row_ready_o |=> tile_row_valid_i && $stable(
+    tile_row_i
+  ));
+
+  a_sum_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sum_valid_o && !sum_ready_i |=> sum_valid_o && $stable(
+    sum_o
+  ));
+
+  // Formal form: credits bound the output buffer, so no result is ever dropped
+  a_reserved_bound :
+  assert property (@(posedge clk_i) !rst_ni || (reserved_q <= OutCntWidth'(OutDepth)));
+
+  a_out_bound :
+  assert property (@(posedge clk_i) !rst_ni || (out_count_q <= reserved_q));
+
+  a_out_not_full_on_push :
+  assert property (@(posedge clk_i)
+    !rst_ni || !out_push || (out_count_q < OutCntWidth'(OutDepth)) || out_read);
+
+  a_load_free_bank :
+  assert property (@(posedge clk_i) !rst_ni || !row_take || !bank_full_q[load_bank_q]);
+
+  a_admit_full_bank :
+  assert property (@(posedge clk_i) !rst_ni || !admit || bank_full_q[run_bank_q]);
+
+  a_flight_bound :
+  assert property (@(posedge clk_i) !rst_ni || (flight_q <= FlightWidth'(ArrayLatency + 3)));
+`endif
+
+endmodule

@@ -1,0 +1,610 @@
+// =============================================================================
+// cgn_vpu.sv
+// Vector unit: parameters, depthwise, requantization and packing
+// =============================================================================
+
+module cgn_vpu
+  import cgn_pkg::*;
+#(
+  parameter cgn_cfg_t Cfg = CgnBuildCfg
+) (
+  input  logic                                       clk_i,
+  input  logic                                       rst_ni,
+  input  logic                                       post_valid_i,
+  input  cgn_post_cmd_t                              post_i,
+  output logic                                       post_ready_o,
+  output logic                                       post_done_o,
+  input  logic                                       param_valid_i,
+  input  cgn_param_cmd_t                             param_i,
+  output logic                                       param_ready_o,
+  output logic                                       param_done_o,
+  input  logic                                       dw_valid_i,
+  input  cgn_dw_cmd_t                                dw_i,
+  output logic                                       dw_ready_o,
+  output logic                                       dw_done_o,
+  output logic                                       idle_o,
+  input  logic                                       sum_valid_i,
+  input  logic           [      Cfg.ArrayDim*32-1:0] sum_i,
+  output logic                                       sum_ready_o,
+  input  logic                                       prm_rsp_valid_i,
+  input  cgn_dma_rdata_t                             prm_rsp_i,
+  output logic                                       prm_rsp_ready_o,
+  output logic                                       pw_req_valid_o,
+  input  logic                                       pw_req_ready_i,
+  output spad_addr_t                                 pw_req_addr_o,
+  output logic           [       Cfg.ArrayDim*8-1:0] pw_req_wdata_o,
+  output logic                                       rr_req_valid_o,
+  input  logic                                       rr_req_ready_i,
+  output spad_addr_t                                 rr_req_addr_o,
+  input  logic                                       rr_rsp_valid_i,
+  input  logic           [       Cfg.ArrayDim*8-1:0] rr_rsp_rdata_i,
+  output logic                                       dw_req_valid_o,
+  input  logic                                       dw_req_ready_i,
+  output logic                                       dw_req_we_o,
+  output spad_addr_t                                 dw_req_addr_o,
+  output logic           [       Cfg.ArrayDim*8-1:0] dw_req_wdata_o,
+  input  logic                                       dw_rsp_valid_i,
+  input  logic           [       Cfg.ArrayDim*8-1:0] dw_rsp_rdata_i,
+  output logic                                       logit_valid_o,
+  output logic           [            LaneWidth-1:0] logit_lane_o,
+  output logic                                       logit_bank_o,
+  output logic           [           FrameWidth-2:0] logit_frame_o,
+  output logic           [NumClasses*LogitWidth-1:0] logit_data_o
+);
+
+  localparam int unsigned Dim = Cfg.ArrayDim;
+  localparam int unsigned VecWidth = Dim * 8;
+  localparam int unsigned ByteWidth = $clog2(Dim);
+  localparam int unsigned CountWidth = $bits(post_i.count);
+  localparam int unsigned GroupBits = $bits(post_i.group);
+  localparam int unsigned GroupsWidth = $clog2(256 / Dim + 1);
+
+  // Output and residual queues cover the pipeline and the credit loop
+  localparam int unsigned OutDepth = 32;
+  localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
+  localparam int unsigned ResDepth = 32;
+  localparam int unsigned ResCntWidth = $clog2(ResDepth + 1);
+
+  // Stage where the lanes present their results
+  localparam int unsigned LaneStages = 9;
+
+  typedef enum logic [1:0] {
+    CmdIdle,
+    CmdVectors,
+    CmdTail
+  } cmd_state_e;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   tail;
+    logic                   final_layer;
+    cgn_act_e               act;
+    logic                   residual;
+    logic                   packed_out;
+    logic                   layer_end;
+    logic                   pbuf;
+    logic [GroupBits-1:0]   group;
+    logic [8:0]             cout;
+    logic [SampleWidth-1:0] step;
+    spad_addr_t             out_base;
+    logic [LaneWidth-1:0]   lane;
+    logic                   bank;
+  } slot_tag_t;
+
+  typedef struct packed {
+    logic                done;
+    logic                write;
+    spad_addr_t          addr;
+    logic [VecWidth-1:0] data;
+  } out_entry_t;
+
+  function automatic logic [GroupsWidth-1:0] word_groups(logic [8:0] cout);
+    return GroupsWidth'((10'(cout) + 10'(Dim - 1)) >> ByteWidth);
+  endfunction
+
+  function automatic spad_addr_t word_of(spad_addr_t byte_addr);
+    return byte_addr >> ByteWidth;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command queues
+  // ---------------------------------------------------------------------------
+  logic          post_fifo_ready;
+  logic          post_head_valid;
+  cgn_post_cmd_t post_head;
+  logic          post_pop;
+  logic          pf_ready;
+  logic          post_push;
+
+  assign post_ready_o = post_fifo_ready && pf_ready;
+  assign post_push    = post_valid_i && post_ready_o;
+
+  cgn_fifo #(
+    .T    (cgn_post_cmd_t),
+    .Depth(2)
+  ) u_post_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .flush_i    (1'b0),
+    .in_valid_i (post_push),
+    .in_ready_o (post_fifo_ready),
+    .in_data_i  (post_i),
+    .out_valid_o(post_head_valid),
+    .out_ready_i(post_pop),
+    .out_data_o (post_head),
+    // verilator lint_off PINCONNECTEMPTY
+    // The head valid is all the loader needs
+    .count_o    ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  // ---------------------------------------------------------------------------
+  // Admission
+  // ---------------------------------------------------------------------------
+  cmd_state_e                      cmd_state_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // The residual base is taken by the prefetcher and ctx is not needed here
+  cgn_post_cmd_t                   cmd_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [ CountWidth-1:0] index_q;
+  logic                            cmd_residual;
+  logic                            cmd_packed;
+  logic          [OutCntWidth-1:0] reserved_q;
+  logic          [ResCntWidth-1:0] res_pending_q;
+  logic          [ResCntWidth-1:0] res_count;
+  logic                            credit_ok;
+  logic                            res_ok;
+  logic                            vec_admit;
+  logic                            tail_emit;
+  logic                            cmd_load;
+  logic                            res_pop;
+  logic                            out_pop;
+  logic                            out_release;
+
+  assign cmd_residual = cmd_q.residual && !cmd_q.final_layer && (cmd_q.cout >= 9'(Dim));
+  assign cmd_packed   = !cmd_q.final_layer && (cmd_q.cout < 9'(Dim));
+  assign credit_ok    = (reserved_q < OutCntWidth'(OutDepth));
+  assign res_ok       = !cmd_residual || (res_count > res_pending_q);
+
+  assign sum_ready_o  = (cmd_state_q == CmdVectors) && (cmd_q.final_layer || credit_ok) && res_ok;
+  assign vec_admit    = sum_valid_i && sum_ready_o;
+  assign tail_emit    = (cmd_state_q == CmdTail) && credit_ok;
+  assign cmd_load     = post_head_valid && ((cmd_state_q == CmdIdle) || tail_emit);
+  assign post_pop     = cmd_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_state_q <= CmdIdle;
+      cmd_q       <= '0;
+      index_q     <= '0;
+    end else begin
+      if (cmd_load) begin
+        cmd_q       <= post_head;
+        index_q     <= '0;
+        cmd_state_q <= (post_head.count == '0) ? CmdTail : CmdVectors;
+      end else if (tail_emit) begin
+        cmd_state_q <= CmdIdle;
+      end else if (vec_admit) begin
+        index_q <= index_q + 1'b1;
+        if (index_q == cmd_q.count - 1'b1) begin
+          cmd_state_q <= CmdTail;
+        end
+      end
+    end
+  end
+
+  // Output credits: one per written vector, one per tail
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else begin
+      reserved_q <= reserved_q
+                    + OutCntWidth'((vec_admit && !cmd_q.final_layer) || tail_emit)
+                    - OutCntWidth'(out_pop)
+                    - OutCntWidth'(out_release);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_pending_q <= '0;
+    end else begin
+      res_pending_q <= res_pending_q
+                       + ResCntWidth'(vec_admit && cmd_residual)
+                       - ResCntWidth'(res_pop);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Parameter buffers
+  // ---------------------------------------------------------------------------
+  logic                 param_busy;
+  logic                 param_rd;
+  logic [   Dim*32-1:0] bias;
+  logic [   Dim*16-1:0] mult;
+  logic [    Dim*6-1:0] shift;
+  logic [  2*256*8-1:0] tables;
+  logic                 dw_prm_rd;
+  logic                 dw_prm_pbuf;
+  logic [GroupBits-1:0] dw_prm_group;
+  logic [   Dim*32-1:0] dw_bias;
+  logic [   Dim*16-1:0] dw_mult;
+  logic [    Dim*6-1:0] dw_shift;
+  logic [  Dim*128-1:0] dw_weight;
+
+  assign param_rd = vec_admit;
+
+  cgn_vpu_param #(
+    .Cfg      (Cfg),
+    .GroupBits(GroupBits)
+  ) u_param (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .param_valid_i  (param_valid_i),
+    .param_i        (param_i),
+    .param_ready_o  (param_ready_o),
+    .param_done_o   (param_done_o),
+    .prm_rsp_valid_i(prm_rsp_valid_i),
+    .prm_rsp_i      (prm_rsp_i),
+    .prm_rsp_ready_o(prm_rsp_ready_o),
+    .busy_o         (param_busy),
+    .rd_en_i        (param_rd),
+    .rd_pbuf_i      (cmd_q.pbuf),
+    .rd_group_i     (cmd_q.group),
+    .bias_o         (bias),
+    .mult_o         (mult),
+    .shift_o        (shift),
+    .table_o        (tables),
+    .dw_rd_en_i     (dw_prm_rd),
+    .dw_rd_pbuf_i   (dw_prm_pbuf),
+    .dw_rd_group_i  (dw_prm_group),
+    .dw_bias_o      (dw_bias),
+    .dw_mult_o      (dw_mult),
+    .dw_shift_o     (dw_shift),
+    .dw_weight_o    (dw_weight)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Slot tags and addresses
+  // ---------------------------------------------------------------------------
+  slot_tag_t               tag_q      [1:LaneStages];
+  logic       [Dim*32-1:0] acc_q;
+  spad_addr_t              offset_q;
+  logic       [       8:0] step_scale;
+  spad_addr_t              position_q [3:LaneStages];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int stage = 1; stage <= LaneStages; stage++) begin
+        tag_q[stage] <= '0;
+      end
+    end else begin
+      tag_q[1] <= '{
+        valid: vec_admit || tail_emit,
+        tail: tail_emit,
+        final_layer: cmd_q.final_layer,
+        act: cmd_q.act,
+        residual: cmd_residual,
+        packed_out: cmd_packed,
+        layer_end: cmd_q.layer_end,
+        pbuf: cmd_q.pbuf,
+        group: cmd_q.group,
+        cout: cmd_q.cout,
+        step: cmd_q.t0 + SampleWidth'(index_q),
+        out_base: cmd_q.out_base,
+        lane: cmd_q.lane,
+        bank: cmd_q.bank
+      };
+      for (int stage = 2; stage <= LaneStages; stage++) begin
+        tag_q[stage] <= tag_q[stage-1];
+      end
+    end
+  end
+
+  // Packed maps place step t at byte t * cout, full maps at word t * groups
+  assign step_scale = tag_q[1].packed_out ? tag_q[1].cout : 9'(word_groups(tag_q[1].cout));
+
+  always_ff @(posedge clk_i) begin
+    acc_q    <= sum_i;
+    offset_q <= spad_addr_t'(tag_q[1].step) * spad_addr_t'(step_scale);
+    if (tag_q[2].packed_out) begin
+      position_q[3] <= tag_q[2].out_base + offset_q;
+    end else begin
+      position_q[3] <= word_of(tag_q[2].out_base) + offset_q + spad_addr_t'(tag_q[2].group);
+    end
+    for (int stage = 4; stage <= LaneStages; stage++) begin
+      position_q[stage] <= position_q[stage-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  logic [ Dim*8-1:0] lane_value;
+  // verilator lint_off UNUSEDSIGNAL
+  // Only the class lanes carry logits
+  logic [Dim*16-1:0] lane_logit;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [ 256*8-1:0] lane_table;
+  logic [ Dim*8-1:0] res_data;
+
+  assign lane_table = tables[256*8*tag_q[7].pbuf+:256*8];
+
+  for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
+    cgn_vpu_lane u_lane (
+      .clk_i     (clk_i),
+      .acc_i     (acc_q[32*lane+:32]),
+      .bias_i    (bias[32*lane+:32]),
+      .mult_i    (mult[16*lane+:16]),
+      .shift_i   (shift[6*lane+:6]),
+      .relu_i    (tag_q[6].act == ActRelu),
+      .table_en_i(tag_q[7].act == ActTable),
+      .table_i   (lane_table),
+      .residual_i(tag_q[8].residual && !tag_q[8].tail),
+      .res_i     (res_data[8*lane+:8]),
+      .value_o   (lane_value[8*lane+:8]),
+      .logit_o   (lane_logit[16*lane+:16])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Residual prefetch
+  // ---------------------------------------------------------------------------
+  logic res_valid;
+  logic pf_idle;
+
+  assign res_pop = tag_q[8].valid && !tag_q[8].tail && tag_q[8].residual;
+
+  cgn_vpu_prefetch #(
+    .Cfg     (Cfg),
+    .ResDepth(ResDepth)
+  ) u_prefetch (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .post_push_i   (post_push),
+    .post_i        (post_i),
+    .post_ready_o  (pf_ready),
+    .rr_req_valid_o(rr_req_valid_o),
+    .rr_req_ready_i(rr_req_ready_i),
+    .rr_req_addr_o (rr_req_addr_o),
+    .rr_rsp_valid_i(rr_rsp_valid_i),
+    .rr_rsp_rdata_i(rr_rsp_rdata_i),
+    .res_pop_i     (res_pop),
+    .res_valid_o   (res_valid),
+    .res_data_o    (res_data),
+    .res_count_o   (res_count),
+    .idle_o        (pf_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Packing and output
+  // ---------------------------------------------------------------------------
+  // verilator lint_off UNUSEDSIGNAL
+  // The last stage needs only the placement fields of its tag
+  slot_tag_t                   last_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  spad_addr_t                  last_pos;
+  logic       [  VecWidth-1:0] masked;
+  logic       [2*VecWidth-1:0] placed;
+  logic       [  VecWidth-1:0] merged;
+  logic       [ ByteWidth-1:0] byte_offset;
+  logic       [ ByteWidth+1:0] fill_end;
+  logic                        pack_valid_q;
+  spad_addr_t                  pack_addr_q;
+  logic       [  VecWidth-1:0] pack_word_q;
+  out_entry_t                  push_q;
+  logic                        push_valid_q;
+  out_entry_t                  push_next;
+  logic                        push_now;
+  out_entry_t                  out_head;
+  logic                        out_valid;
+
+  assign last_tag    = tag_q[LaneStages];
+  assign last_pos    = position_q[LaneStages];
+  assign byte_offset = last_pos[ByteWidth-1:0];
+  assign fill_end    = (ByteWidth + 2)'(byte_offset) + (ByteWidth + 2)'(last_tag.cout);
+
+  // Channels at or above cout are pad bytes and are written as zero
+  for (genvar lane = 0; lane < Dim; lane++) begin : g_mask
+    logic [8:0] channel;
+
+    assign channel           = 9'(lane) + 9'({last_tag.group, ByteWidth'(0)});
+    assign masked[8*lane+:8] = (channel < last_tag.cout) ? lane_value[8*lane+:8] : 8'h00;
+  end
+
+  assign placed = {{VecWidth{1'b0}}, masked} << {byte_offset, 3'b000};
+  assign merged = (pack_valid_q ? pack_word_q : '0) | placed[VecWidth-1:0];
+
+  always_comb begin
+    push_now    = 1'b0;
+    push_next   = '0;
+    out_release = 1'b0;
+    if (last_tag.valid && last_tag.tail) begin
+      push_now       = 1'b1;
+      push_next.done = 1'b1;
+      if (!last_tag.final_layer && last_tag.packed_out && last_tag.layer_end && pack_valid_q) begin
+        push_next.write = 1'b1;
+        push_next.addr  = pack_addr_q;
+        push_next.data  = pack_word_q;
+      end
+    end else if (last_tag.valid && !last_tag.final_layer) begin
+      if (!last_tag.packed_out) begin
+        push_now        = 1'b1;
+        push_next.write = 1'b1;
+        push_next.addr  = last_pos;
+        push_next.data  = masked;
+      end else if (fill_end >= (ByteWidth + 2)'(Dim)) begin
+        push_now        = 1'b1;
+        push_next.write = 1'b1;
+        push_next.addr  = word_of(last_pos);
+        push_next.data  = merged;
+      end else begin
+        out_release = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pack_valid_q <= 1'b0;
+      pack_addr_q  <= '0;
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= push_now;
+      if (last_tag.valid && last_tag.tail && last_tag.layer_end) begin
+        pack_valid_q <= 1'b0;
+      end else if (last_tag.valid && !last_tag.tail && last_tag.packed_out) begin
+        if (fill_end >= (ByteWidth + 2)'(Dim)) begin
+          pack_valid_q <= (fill_end != (ByteWidth + 2)'(Dim));
+          pack_addr_q  <= word_of(last_pos) + 1'b1;
+        end else begin
+          pack_valid_q <= 1'b1;
+          pack_addr_q  <= word_of(last_pos);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    push_q <= push_next;
+    if (last_tag.valid && !last_tag.tail && last_tag.packed_out) begin
+      pack_word_q <= (fill_end >= (ByteWidth + 2)'(Dim)) ? placed[VecWidth+:VecWidth] : merged;
+    end
+  end
+
+  cgn_vpu_queue #(
+    .Width($bits(out_entry_t)),
+    .Depth(OutDepth)
+  ) u_out_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (push_valid_q),
+    // verilator lint_off PINCONNECTEMPTY
+    // Credits taken at admission guarantee room
+    .in_ready_o (),
+    .count_o    (),
+    // verilator lint_on PINCONNECTEMPTY
+    .in_data_i  (push_q),
+    .out_valid_o(out_valid),
+    .out_ready_i(out_valid && (!out_head.write || pw_req_ready_i)),
+    .out_data_o (out_head)
+  );
+
+  assign out_pop        = out_valid && (!out_head.write || pw_req_ready_i);
+  assign pw_req_valid_o = out_valid && out_head.write;
+  assign pw_req_addr_o  = out_head.addr;
+  assign pw_req_wdata_o = out_head.data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_done_o <= 1'b0;
+    end else begin
+      post_done_o <= out_pop && out_head.done;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Logits
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      logit_valid_o <= 1'b0;
+    end else begin
+      logit_valid_o <= last_tag.valid && !last_tag.tail && last_tag.final_layer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    logit_lane_o  <= last_tag.lane;
+    logit_bank_o  <= last_tag.bank;
+    logit_frame_o <= last_tag.step[FrameWidth-2:0];
+    logit_data_o  <= lane_logit[NumClasses*LogitWidth-1:0];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Depthwise engine
+  // ---------------------------------------------------------------------------
+  logic dw_busy;
+
+  cgn_vpu_dw #(
+    .Cfg      (Cfg),
+    .GroupBits(GroupBits)
+  ) u_dw (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .dw_valid_i    (dw_valid_i),
+    .dw_i          (dw_i),
+    .dw_ready_o    (dw_ready_o),
+    .dw_done_o     (dw_done_o),
+    .busy_o        (dw_busy),
+    .prm_rd_en_o   (dw_prm_rd),
+    .prm_rd_pbuf_o (dw_prm_pbuf),
+    .prm_rd_group_o(dw_prm_group),
+    .prm_bias_i    (dw_bias),
+    .prm_mult_i    (dw_mult),
+    .prm_shift_i   (dw_shift),
+    .prm_weight_i  (dw_weight),
+    .req_valid_o   (dw_req_valid_o),
+    .req_ready_i   (dw_req_ready_i),
+    .req_we_o      (dw_req_we_o),
+    .req_addr_o    (dw_req_addr_o),
+    .req_wdata_o   (dw_req_wdata_o),
+    .rsp_valid_i   (dw_rsp_valid_i),
+    .rsp_rdata_i   (dw_rsp_rdata_i)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+  logic slots_busy;
+
+  always_comb begin
+    slots_busy = push_valid_q;
+    for (int stage = 1; stage <= LaneStages; stage++) begin
+      slots_busy |= tag_q[stage].valid;
+    end
+  end
+
+  assign idle_o = !post_head_valid && (cmd_state_q == CmdIdle) && pf_idle && !slots_busy
+                  && (reserved_q == '0) && !param_busy && !dw_busy;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_post_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post_valid_i && !post_ready_o |=> post_valid_i && $stable(
+    post_i
+  ));
+
+  a_sum_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sum_valid_i && !sum_ready_o |=> sum_valid_i && $stable(
+    sum_i
+  ));
+
+  a_pw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pw_req_valid_o && !pw_req_ready_i |=> pw_req_valid_o && $stable(
+    pw_req_addr_o
+  ) && $stable(
+    pw_req_wdata_o
+  ));
+
+  // Formal form: the credit count bounds the output queue, so no word is lost
+  a_reserved_bound :
+  assert property (@(posedge clk_i) !rst_ni || (reserved_q <= OutCntWidth'(OutDepth)));
+
+  a_res_head :
+  assert property (@(posedge clk_i) !rst_ni || !res_pop || res_valid);
+
+  a_pack_contiguous :
+  assert property (@(posedge clk_i)
+    !rst_ni || !(last_tag.valid && !last_tag.tail && last_tag.packed_out && pack_valid_q)
+    || (word_of(
+    last_pos
+  ) == pack_addr_q));
+`endif
+
+endmodule

@@ -1,0 +1,144 @@
+// =============================================================================
+// cgn_vpu_lane.sv
+// One requantization lane, bias to residual add
+// =============================================================================
+
+module cgn_vpu_lane
+  import cgn_pkg::*;
+(
+  input  logic                    clk_i,
+  input  logic signed [     31:0] acc_i,
+  input  logic signed [     31:0] bias_i,
+  input  logic        [     15:0] mult_i,
+  input  logic        [      5:0] shift_i,
+  input  logic                    relu_i,
+  input  logic                    table_en_i,
+  input  logic        [256*8-1:0] table_i,
+  input  logic                    residual_i,
+  input  logic signed [      7:0] res_i,
+  output logic signed [      7:0] value_o,
+  output logic signed [     15:0] logit_o
+);
+
+  localparam int unsigned WideWidth = 52;
+  localparam int unsigned ShiftCap = 50;
+  localparam int unsigned KWidth = 6;
+
+  typedef logic signed [WideWidth-1:0] wide_t;
+
+  // Shifts of ShiftCap or more give zero for any 49-bit product, so the shift
+  // is clamped to keep the rounding constant inside the adder width.
+  function automatic logic [KWidth-1:0] clamp_shift(logic [5:0] shift);
+    return (shift > KWidth'(ShiftCap)) ? KWidth'(ShiftCap) : shift;
+  endfunction
+
+  // Half for a positive product, half minus one for a negative one, so a
+  // floor shift rounds half away from zero.
+  function automatic wide_t round_const(logic [KWidth-1:0] k, logic negative);
+    wide_t half;
+    if (k == '0) begin
+      return '0;
+    end
+    half = wide_t'(1) <<< (k - 1'b1);
+    return negative ? half - 1 : half;
+  endfunction
+
+  function automatic logic signed [7:0] sat8(wide_t value);
+    if (value > 127) begin
+      return 8'sd127;
+    end else if (value < -128) begin
+      return -8'sd128;
+    end
+    return value[7:0];
+  endfunction
+
+  function automatic logic signed [15:0] sat16(wide_t value);
+    if (value > 32767) begin
+      return 16'sh7fff;
+    end else if (value < -32768) begin
+      return 16'sh8000;
+    end
+    return value[15:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Bias
+  // ---------------------------------------------------------------------------
+  logic signed [      32:0] biased_q;
+  logic        [      15:0] mult1_q;
+  logic        [KWidth-1:0] k1_q;
+
+  always_ff @(posedge clk_i) begin
+    biased_q <= 33'(acc_i) + 33'(bias_i);
+    mult1_q  <= mult_i;
+    k1_q     <= clamp_shift(shift_i);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiply, split into two 16-bit halves
+  // ---------------------------------------------------------------------------
+  logic        [      31:0] low_q;
+  logic signed [      33:0] high_q;
+  wide_t                    round2_q;
+  logic        [KWidth-1:0] k2_q;
+
+  always_ff @(posedge clk_i) begin
+    low_q    <= biased_q[15:0] * mult1_q;
+    high_q   <= $signed(biased_q[32:16]) * $signed({1'b0, mult1_q});
+    round2_q <= round_const(k1_q, biased_q[32]);
+    k2_q     <= k1_q;
+  end
+
+  wide_t              product_q;
+  wide_t              round3_q;
+  logic  [KWidth-1:0] k3_q;
+
+  always_ff @(posedge clk_i) begin
+    product_q <= (wide_t'(high_q) <<< 16) + wide_t'({1'b0, low_q});
+    round3_q  <= round2_q;
+    k3_q      <= k2_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Round and shift
+  // ---------------------------------------------------------------------------
+  wide_t              rounded_q;
+  logic  [KWidth-1:0] k4_q;
+  wide_t              shifted_q;
+
+  always_ff @(posedge clk_i) begin
+    rounded_q <= product_q + round3_q;
+    k4_q      <= k3_q;
+    shifted_q <= rounded_q >>> k4_q;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Saturate, activation and residual
+  // ---------------------------------------------------------------------------
+  logic signed [ 7:0] sat_q;
+  logic signed [15:0] logit6_q;
+  logic signed [ 7:0] act_q;
+  logic signed [15:0] logit7_q;
+  logic signed [ 7:0] sat_value;
+  logic signed [ 8:0] res_sum;
+
+  assign sat_value = sat8(shifted_q);
+
+  always_ff @(posedge clk_i) begin
+    sat_q    <= (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
+    logit6_q <= sat16(shifted_q);
+  end
+
+  always_ff @(posedge clk_i) begin
+    act_q    <= table_en_i ? table_i[8*{!sat_q[7], sat_q[6:0]}+:8] : sat_q;
+    logit7_q <= logit6_q;
+  end
+
+  assign res_sum = 9'(act_q) + 9'(res_i);
+
+  always_ff @(posedge clk_i) begin
+    value_o <= residual_i ? sat8(wide_t'(res_sum)) : act_q;
+    logit_o <= logit7_q;
+  end
+
+endmodule

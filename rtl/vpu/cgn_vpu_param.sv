@@ -1,0 +1,231 @@
+// =============================================================================
+// cgn_vpu_param.sv
+// Two parameter buffers filled from the parameter stream
+// =============================================================================
+
+module cgn_vpu_param
+  import cgn_pkg::*;
+#(
+  parameter cgn_cfg_t    Cfg       = CgnBuildCfg,
+  parameter int unsigned GroupBits = 4
+) (
+  input  logic                                  clk_i,
+  input  logic                                  rst_ni,
+  input  logic                                  param_valid_i,
+  input  cgn_param_cmd_t                        param_i,
+  output logic                                  param_ready_o,
+  output logic                                  param_done_o,
+  input  logic                                  prm_rsp_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Beats are counted, so last is not needed, and errors are handled upstream
+  input  cgn_dma_rdata_t                        prm_rsp_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic                                  prm_rsp_ready_o,
+  output logic                                  busy_o,
+  input  logic                                  rd_en_i,
+  input  logic                                  rd_pbuf_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Wide arrays need fewer group bits than the commands carry
+  input  logic           [       GroupBits-1:0] rd_group_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic           [ Cfg.ArrayDim*32-1:0] bias_o,
+  output logic           [ Cfg.ArrayDim*16-1:0] mult_o,
+  output logic           [  Cfg.ArrayDim*6-1:0] shift_o,
+  output logic           [         2*256*8-1:0] table_o,
+  input  logic                                  dw_rd_en_i,
+  input  logic                                  dw_rd_pbuf_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Wide arrays need fewer group bits than the commands carry
+  input  logic           [       GroupBits-1:0] dw_rd_group_i,
+  // verilator lint_on UNUSEDSIGNAL
+  output logic           [ Cfg.ArrayDim*32-1:0] dw_bias_o,
+  output logic           [ Cfg.ArrayDim*16-1:0] dw_mult_o,
+  output logic           [  Cfg.ArrayDim*6-1:0] dw_shift_o,
+  output logic           [Cfg.ArrayDim*128-1:0] dw_weight_o
+);
+
+  localparam int unsigned Dim = Cfg.ArrayDim;
+  localparam int unsigned BlockBeats = ParamBlockBytes / BeatBytes;
+  localparam int unsigned BeatWidth = $clog2(BlockBeats);
+  localparam int unsigned RecordsPerBeat = BeatBytes / 8;
+  localparam int unsigned NumBanks = Dim / RecordsPerBeat;
+  localparam int unsigned BankWidth = $clog2(NumBanks);
+  localparam int unsigned GroupsPerBuf = 256 / Dim;
+  localparam int unsigned GroupWidth = $clog2(GroupsPerBuf);
+  localparam int unsigned RecordWidth = 32 + 16 + 6;
+  localparam int unsigned ChannelBeats = 256 * 8 / BeatBytes;
+  localparam int unsigned TableBeat = ParamTableOffset / BeatBytes;
+  localparam int unsigned TableBeats = 256 / BeatBytes;
+  localparam int unsigned DwBeat = ParamDwOffset / BeatBytes;
+  localparam int unsigned DwWeightBeat = ParamDwWOffset / BeatBytes;
+  localparam int unsigned DwWeightBeats = 256 * 16 / BeatBytes;
+  localparam int unsigned WeightsPerBeat = BeatBytes / 16;
+  localparam int unsigned NumWBanks = Dim / WeightsPerBeat;
+  localparam int unsigned WBankWidth = $clog2(NumWBanks);
+
+  // ---------------------------------------------------------------------------
+  // Command and beat counter
+  // ---------------------------------------------------------------------------
+  logic                 active_q;
+  logic                 pbuf_q;
+  logic [BeatWidth-1:0] beat_q;
+  logic                 take;
+  logic                 block_end;
+
+  assign param_ready_o   = !active_q;
+  assign prm_rsp_ready_o = active_q;
+  assign take            = prm_rsp_valid_i && active_q;
+  assign block_end       = take && (beat_q == BeatWidth'(BlockBeats - 1));
+  assign busy_o          = active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      pbuf_q       <= 1'b0;
+      beat_q       <= '0;
+      param_done_o <= 1'b0;
+    end else begin
+      param_done_o <= block_end;
+      if (param_valid_i && param_ready_o) begin
+        active_q <= 1'b1;
+        pbuf_q   <= param_i.pbuf;
+        beat_q   <= '0;
+      end else if (block_end) begin
+        active_q <= 1'b0;
+      end else if (take) begin
+        beat_q <= beat_q + 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Per-channel records, one RAM per four channels of a group
+  // ---------------------------------------------------------------------------
+  logic [RecordsPerBeat*RecordWidth-1:0] write_records;
+
+  for (genvar record = 0; record < RecordsPerBeat; record++) begin : g_record
+    assign write_records[RecordWidth*record+:RecordWidth] = {
+      prm_rsp_i.data[64*record+48+:6],
+      prm_rsp_i.data[64*record+32+:16],
+      prm_rsp_i.data[64*record+:32]
+    };
+  end
+
+  // Set 0 holds the pointwise records, set 1 the depthwise records
+  for (genvar set = 0; set < 2; set++) begin : g_set
+    localparam int unsigned FirstBeat = (set == 0) ? 0 : DwBeat;
+
+    logic [BankWidth+GroupWidth-1:0] rel_beat;
+    logic                            set_beat;
+    logic [            GroupWidth:0] write_addr;
+    logic [            GroupWidth:0] read_addr;
+    logic                            read_en;
+    logic [              Dim*32-1:0] bias;
+    logic [              Dim*16-1:0] mult;
+    logic [               Dim*6-1:0] shift;
+
+    assign rel_beat = (BankWidth + GroupWidth)'(beat_q - BeatWidth'(FirstBeat));
+    assign set_beat   = take && (beat_q < BeatWidth'(FirstBeat + ChannelBeats))
+                        && ((set == 0) || (beat_q >= BeatWidth'(FirstBeat)));
+    assign write_addr = {pbuf_q, rel_beat[BankWidth+:GroupWidth]};
+    assign read_addr  = (set == 0) ? {rd_pbuf_i, GroupWidth'(rd_group_i)}
+                                   : {dw_rd_pbuf_i, GroupWidth'(dw_rd_group_i)};
+    assign read_en = (set == 0) ? rd_en_i : dw_rd_en_i;
+
+    for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+      logic [RecordsPerBeat*RecordWidth-1:0] records;
+
+      cgn_ram_1r1w #(
+        .Width(RecordsPerBeat * RecordWidth),
+        .Depth(2 * GroupsPerBuf)
+      ) u_ram (
+        .clk_i    (clk_i),
+        .rd_en_i  (read_en),
+        .rd_addr_i(read_addr),
+        .rd_data_o(records),
+        .wr_en_i  (set_beat && (rel_beat[BankWidth-1:0] == BankWidth'(bank))),
+        .wr_addr_i(write_addr),
+        .wr_data_i(write_records)
+      );
+
+      for (genvar record = 0; record < RecordsPerBeat; record++) begin : g_split
+        localparam int unsigned Lane = bank * RecordsPerBeat + record;
+
+        assign bias[32*Lane+:32] = records[RecordWidth*record+:32];
+        assign mult[16*Lane+:16] = records[RecordWidth*record+32+:16];
+        assign shift[6*Lane+:6]  = records[RecordWidth*record+48+:6];
+      end
+    end
+
+    if (set == 0) begin : g_pointwise
+      assign bias_o  = bias;
+      assign mult_o  = mult;
+      assign shift_o = shift;
+    end else begin : g_depthwise
+      assign dw_bias_o  = bias;
+      assign dw_mult_o  = mult;
+      assign dw_shift_o = shift;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Depthwise weights, one RAM per two channels of a group
+  // ---------------------------------------------------------------------------
+  logic [WBankWidth+GroupWidth-1:0] weight_beat;
+  logic                             weight_take;
+  logic [             GroupWidth:0] weight_addr;
+
+  assign weight_beat = (WBankWidth + GroupWidth)'(beat_q - BeatWidth'(DwWeightBeat));
+  assign weight_take = take && (beat_q >= BeatWidth'(DwWeightBeat))
+                       && (beat_q < BeatWidth'(DwWeightBeat + DwWeightBeats));
+  assign weight_addr = {pbuf_q, weight_beat[WBankWidth+:GroupWidth]};
+
+  for (genvar bank = 0; bank < NumWBanks; bank++) begin : g_wbank
+    cgn_ram_1r1w #(
+      .Width(BeatBytes * 8),
+      .Depth(2 * GroupsPerBuf)
+    ) u_ram (
+      .clk_i    (clk_i),
+      .rd_en_i  (dw_rd_en_i),
+      .rd_addr_i({dw_rd_pbuf_i, GroupWidth'(dw_rd_group_i)}),
+      .rd_data_o(dw_weight_o[BeatBytes*8*bank+:BeatBytes*8]),
+      .wr_en_i  (weight_take && (weight_beat[WBankWidth-1:0] == WBankWidth'(bank))),
+      .wr_addr_i(weight_addr),
+      .wr_data_i(prm_rsp_i.data)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Activation tables
+  // ---------------------------------------------------------------------------
+  logic [256*8-1:0] table_q    [2];
+  logic             table_beat;
+  logic [      2:0] table_part;
+
+  assign table_beat = take && (beat_q >= BeatWidth'(TableBeat))
+                      && (beat_q < BeatWidth'(TableBeat + TableBeats));
+  assign table_part = 3'(beat_q - BeatWidth'(TableBeat));
+
+  always_ff @(posedge clk_i) begin
+    if (table_beat) begin
+      table_q[pbuf_q][256*table_part+:256] <= prm_rsp_i.data;
+    end
+  end
+
+  assign table_o = {table_q[1], table_q[0]};
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+`ifndef SYNTHESIS
+  a_beat_bound :
+  assert property (@(posedge clk_i) !rst_ni || (beat_q < BeatWidth'(BlockBeats)));
+
+  a_param_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    param_valid_i && !param_ready_o |=> param_valid_i && $stable(
+    param_i
+  ));
+`endif
+
+endmodule

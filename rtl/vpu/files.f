@@ -1,0 +1,6 @@
+rtl/vpu/cgn_vpu_queue.sv
+rtl/vpu/cgn_vpu_prefetch.sv
+rtl/vpu/cgn_vpu_param.sv
+rtl/vpu/cgn_vpu_lane.sv
+rtl/vpu/cgn_vpu_dw.sv
+rtl/vpu/cgn_vpu.sv
