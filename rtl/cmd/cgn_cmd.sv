@@ -83,6 +83,7 @@ module cgn_cmd
   localparam int unsigned NumSlots = Cfg.NumSlots;
   localparam int unsigned NumLanes = Cfg.NumLanes;
   localparam int unsigned RawAreas = Cfg.RawAreas;
+  localparam int unsigned RawIdxWidth = (RawAreas > 1) ? $clog2(RawAreas) : 1;
 
   typedef logic [RobIdxWidth-1:0] rob_idx_t;
   typedef logic [PtrWidth-1:0] rob_ptr_t;
@@ -481,7 +482,7 @@ module cgn_cmd
   ));
   a_raw_free_owned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    raw_free_valid_i |-> !raw_free_q[raw_free_area_i]);
+    raw_free_valid_i |-> !raw_free_q[raw_free_area_i[RawIdxWidth-1:0]]);
   a_pop_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_pop |-> entry_ready);
 

@@ -236,7 +236,15 @@ module cgn_mtab_slots
         state_d[s]       = SlotEmpty;
         reached_empty[s] = 1'b1;
       end
+    end
+  end
 
+  // Dispatch view, kept apart from the reference update that depends on acq_valid_i
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      logic this_cmd;
+
+      this_cmd           = cmd_accept && (cmd_slot == slot_id_t'(s));
       valid_after_cmd[s] = (state_q[s] == SlotValid) ? !this_cmd || (cmd_op_i == SlotCmdActivate)
                                                       : this_cmd && (cmd_op_i == SlotCmdActivate);
     end

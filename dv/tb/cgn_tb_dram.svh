@@ -1,0 +1,364 @@
+// =============================================================================
+// cgn_tb_dram.svh
+// AXI4 DRAM slave model with error injection
+// =============================================================================
+
+class cgn_tb_dram;
+
+  // ---------------------------------------------------------------------------
+  // Knobs
+  // ---------------------------------------------------------------------------
+  int unsigned min_latency   = 4;
+  int unsigned max_latency   = 60;
+  int unsigned ready_percent = 70;
+  int unsigned valid_percent = 80;
+  bit          fixed_mode    = 0;
+  int unsigned fixed_latency = 200;
+  bit          interleave    = 1;
+
+  localparam int unsigned MaxReads = 16;
+  localparam int unsigned MaxWrites = 8;
+  localparam int unsigned NumIds = 16;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+    bit              on_read;
+    bit              on_write;
+    logic [1:0]      resp;
+  } err_range_t;
+
+  err_range_t err_ranges[$];
+
+  // ---------------------------------------------------------------------------
+  // Transaction state
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    longint unsigned ready_at;
+  } rd_burst_t;
+
+  typedef struct {
+    axi_id_t         id;
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     beat;
+    logic [1:0]      resp;
+  } wr_burst_t;
+
+  typedef struct {
+    logic [1:0]      resp;
+    longint unsigned ready_at;
+  } b_entry_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    axi_id_t         id;
+    longint unsigned addr;
+    int unsigned     len;
+    bit              write;
+  } ax_rec_t;
+
+  rd_burst_t       rd_q            [NumIds] [$];
+  wr_burst_t       aw_q            [     $];
+  cgn_axi_w_t      w_early         [     $];
+  b_entry_t        b_q             [NumIds] [$];
+  int unsigned     rd_outstanding;
+  int unsigned     wr_outstanding;
+  int              r_id;
+  int              b_id;
+
+  cgn_axi_rsp_t    rsp;
+
+  // Held-channel checks
+  bit              ar_held;
+  bit              aw_held;
+  bit              w_held;
+  cgn_axi_ax_t     ar_prev;
+  cgn_axi_ax_t     aw_prev;
+  cgn_axi_w_t      w_prev;
+
+  // Logs and statistics
+  ax_rec_t         ax_log          [     $];
+  bit              log_enable;
+  longint unsigned read_beats;
+  longint unsigned write_beats;
+  int unsigned     protocol_errors;
+  int unsigned     reset_cycles;
+
+  function new();
+    reset_state();
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Configuration helpers
+  // ---------------------------------------------------------------------------
+  function void set_fixed(bit on);
+    fixed_mode = on;
+  endfunction
+
+  function void add_error(longint unsigned lo, longint unsigned bytes, bit on_read, bit on_write,
+                          logic [1:0] resp);
+    err_range_t range;
+    range.lo       = lo;
+    range.hi       = lo + bytes;
+    range.on_read  = on_read;
+    range.on_write = on_write;
+    range.resp     = resp;
+    err_ranges.push_back(range);
+  endfunction
+
+  function void clear_errors();
+    err_ranges.delete();
+  endfunction
+
+  function logic [1:0] beat_resp(longint unsigned addr, bit write);
+    foreach (err_ranges[i]) begin
+      if (addr + 64'(BeatBytes) > err_ranges[i].lo && addr < err_ranges[i].hi &&
+          (write ? err_ranges[i].on_write : err_ranges[i].on_read)) begin
+        return err_ranges[i].resp;
+      end
+    end
+    return AxiRespOkay;
+  endfunction
+
+  // Drops every transaction, as the interconnect does when the block is reset.
+  function void reset_state();
+    foreach (rd_q[i]) rd_q[i].delete();
+    foreach (b_q[i]) b_q[i].delete();
+    aw_q.delete();
+    w_early.delete();
+    rd_outstanding = 0;
+    wr_outstanding = 0;
+    r_id           = -1;
+    b_id           = -1;
+    rsp            = '0;
+    ar_held        = 0;
+    aw_held        = 0;
+    w_held         = 0;
+  endfunction
+
+  function int unsigned latency();
+    if (fixed_mode) return fixed_latency;
+    return $urandom_range(max_latency, min_latency);
+  endfunction
+
+  function bit draw_ready();
+    if (fixed_mode) return 1;
+    return ($urandom_range(99, 0) < ready_percent);
+  endfunction
+
+  function bit draw_valid();
+    if (fixed_mode) return 1;
+    return ($urandom_range(99, 0) < valid_percent);
+  endfunction
+
+  function void protocol_error(string message);
+    protocol_errors++;
+    tb_fail({"AXI: ", message});
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Address channel checks
+  // ---------------------------------------------------------------------------
+  function void check_ax(cgn_axi_ax_t ax, string channel);
+    longint unsigned first;
+    longint unsigned last;
+    first = longint'(ax.addr);
+    last  = first + (longint'(ax.len) + 1) * 64'(BeatBytes) - 1;
+    if (ax.burst != AxiBurstIncr) begin
+      protocol_error($sformatf("%s burst type %0d is not INCR", channel, ax.burst));
+    end
+    if (ax.size != AxiSize32B) begin
+      protocol_error($sformatf("%s size %0d is not 32 bytes", channel, ax.size));
+    end
+    if (first[4:0] != 0) begin
+      protocol_error($sformatf("%s address %h is not beat aligned", channel, first));
+    end
+    if ((first >> 12) != (last >> 12)) begin
+      protocol_error($sformatf("%s burst at %h, len %0d crosses 4 KiB", channel, first, ax.len));
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Accepted transfers
+  // ---------------------------------------------------------------------------
+  function void accept_ar(cgn_axi_ax_t ar, longint unsigned now);
+    rd_burst_t burst;
+    check_ax(ar, "AR");
+    rd_outstanding++;
+    if (rd_outstanding > MaxReads) begin
+      protocol_error($sformatf("%0d reads outstanding", rd_outstanding));
+    end
+    burst.addr     = longint'(ar.addr);
+    burst.len      = 32'(ar.len);
+    burst.beat     = 0;
+    burst.ready_at = now + 64'(latency());
+    rd_q[ar.id].push_back(burst);
+    if (log_enable) ax_log.push_back('{now, ar.id, longint'(ar.addr), 32'(ar.len), 1'b0});
+  endfunction
+
+  function void accept_aw(cgn_axi_ax_t aw, longint unsigned now);
+    wr_burst_t burst;
+    check_ax(aw, "AW");
+    wr_outstanding++;
+    if (wr_outstanding > MaxWrites) begin
+      protocol_error($sformatf("%0d writes outstanding", wr_outstanding));
+    end
+    burst.id   = aw.id;
+    burst.addr = longint'(aw.addr);
+    burst.len  = 32'(aw.len);
+    burst.beat = 0;
+    burst.resp = AxiRespOkay;
+    aw_q.push_back(burst);
+    if (log_enable) ax_log.push_back('{now, aw.id, longint'(aw.addr), 32'(aw.len), 1'b1});
+    while (w_early.size() > 0 && aw_q.size() > 0) begin
+      write_beat(w_early.pop_front(), now);
+    end
+  endfunction
+
+  function void write_beat(cgn_axi_w_t w, longint unsigned now);
+    longint unsigned       addr;
+    logic            [1:0] resp;
+    b_entry_t              entry;
+    addr = aw_q[0].addr + longint'(aw_q[0].beat) * 64'(BeatBytes);
+    resp = beat_resp(addr, 1'b1);
+    if (resp == AxiRespOkay) cgn_dram_write_beat(addr, w.data, w.strb);
+    else aw_q[0].resp = resp;
+    write_beats++;
+    if (w.last != (aw_q[0].beat == aw_q[0].len)) begin
+      protocol_error($sformatf(
+                     "WLAST %0d on beat %0d of a %0d-beat burst at %h",
+                     w.last,
+                     aw_q[0].beat,
+                     aw_q[0].len + 1,
+                     aw_q[0].addr
+                     ));
+    end
+    if (aw_q[0].beat == aw_q[0].len) begin
+      entry.resp     = aw_q[0].resp;
+      entry.ready_at = now + 64'(latency());
+      b_q[aw_q[0].id].push_back(entry);
+      void'(aw_q.pop_front());
+    end else begin
+      aw_q[0].beat++;
+    end
+  endfunction
+
+  function void accept_w(cgn_axi_w_t w, longint unsigned now);
+    if (aw_q.size() == 0) w_early.push_back(w);
+    else write_beat(w, now);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Response selection
+  // ---------------------------------------------------------------------------
+  function int pick_read(longint unsigned now);
+    int candidates[$];
+    for (int id = 0; id < NumIds; id++) begin
+      if (rd_q[id].size() > 0 && rd_q[id][0].ready_at <= now) candidates.push_back(id);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1, 0)];
+  endfunction
+
+  function int pick_write(longint unsigned now);
+    int candidates[$];
+    for (int id = 0; id < NumIds; id++) begin
+      if (b_q[id].size() > 0 && b_q[id][0].ready_at <= now) candidates.push_back(id);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1, 0)];
+  endfunction
+
+  function void drive_r(int id);
+    longint unsigned         addr;
+    bit              [255:0] data;
+    addr = rd_q[id][0].addr + longint'(rd_q[id][0].beat) * 64'(BeatBytes);
+    cgn_dram_read_beat(addr, data);
+    rsp.r.id    = axi_id_t'(id);
+    rsp.r.data  = data;
+    rsp.r.resp  = beat_resp(addr, 1'b0);
+    rsp.r.last  = (rd_q[id][0].beat == rd_q[id][0].len);
+    rsp.r_valid = 1'b1;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One clock edge: req and rsp are the values seen before the edge
+  // ---------------------------------------------------------------------------
+  function void tick(cgn_axi_req_t req, bit rst_n, longint unsigned now);
+    if (!rst_n) begin
+      // Flops settle on the first edges of a reset from time zero, so the first cycles are skipped.
+      if (reset_cycles < 4) reset_cycles++;
+      else if (req.ar_valid || req.aw_valid || req.w_valid) begin
+        protocol_error("valid asserted while the block is in reset");
+      end
+      reset_state();
+      return;
+    end
+    reset_cycles = 0;
+
+    // Held channels
+    if (ar_held && (!req.ar_valid || req.ar != ar_prev)) protocol_error("AR changed before ready");
+    if (aw_held && (!req.aw_valid || req.aw != aw_prev)) protocol_error("AW changed before ready");
+    if (w_held && (!req.w_valid || req.w != w_prev)) protocol_error("W changed before ready");
+    ar_held = req.ar_valid && !rsp.ar_ready;
+    aw_held = req.aw_valid && !rsp.aw_ready;
+    w_held  = req.w_valid && !rsp.w_ready;
+    ar_prev = req.ar;
+    aw_prev = req.aw;
+    w_prev  = req.w;
+
+    // Handshakes
+    if (req.ar_valid && rsp.ar_ready) accept_ar(req.ar, now);
+    if (req.aw_valid && rsp.aw_ready) accept_aw(req.aw, now);
+    if (req.w_valid && rsp.w_ready) accept_w(req.w, now);
+
+    if (rsp.r_valid && req.r_ready) begin
+      read_beats++;
+      if (rsp.r.last) begin
+        void'(rd_q[r_id].pop_front());
+        rd_outstanding--;
+        r_id = -1;
+      end else begin
+        rd_q[r_id][0].beat++;
+        if (interleave) r_id = -1;
+      end
+      rsp.r_valid = 1'b0;
+    end
+
+    if (rsp.b_valid && req.b_ready) begin
+      void'(b_q[b_id].pop_front());
+      wr_outstanding--;
+      b_id        = -1;
+      rsp.b_valid = 1'b0;
+    end
+
+    // Next read beat
+    if (!rsp.r_valid && draw_valid()) begin
+      if (r_id < 0) r_id = pick_read(now + 1);
+      if (r_id >= 0 && rd_q[r_id][0].ready_at <= now + 1) drive_r(r_id);
+    end
+
+    // Next write response
+    if (!rsp.b_valid && draw_valid()) begin
+      b_id = pick_write(now + 1);
+      if (b_id >= 0) begin
+        rsp.b.id    = axi_id_t'(b_id);
+        rsp.b.resp  = b_q[b_id][0].resp;
+        rsp.b_valid = 1'b1;
+      end
+    end
+
+    rsp.ar_ready = draw_ready();
+    rsp.aw_ready = draw_ready();
+    rsp.w_ready  = draw_ready();
+  endfunction
+
+  function bit idle();
+    return rd_outstanding == 0 && wr_outstanding == 0 && aw_q.size() == 0 && w_early.size() == 0;
+  endfunction
+
+endclass

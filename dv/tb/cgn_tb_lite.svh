@@ -1,0 +1,159 @@
+// =============================================================================
+// cgn_tb_lite.svh
+// AXI4-Lite register master with random delays
+// =============================================================================
+
+class cgn_tb_lite;
+
+  virtual cgn_tb_if vif;
+
+  int unsigned      max_delay         = 3;
+  int unsigned      ready_percent     = 70;
+  bit               no_delay          = 0;
+
+  cgn_tb_lite_op    queue        [$];
+  cgn_tb_lite_op    current;
+  cgn_lite_req_t    req;
+  int unsigned      wait_cycles;
+
+  function new(virtual cgn_tb_if tb_vif);
+    vif = tb_vif;
+    req = '0;
+  endfunction
+
+  function void abort_all();
+    if (current != null) begin
+      current.aborted = 1;
+      current.done    = 1;
+      current         = null;
+    end
+    foreach (queue[i]) begin
+      queue[i].aborted = 1;
+      queue[i].done    = 1;
+    end
+    queue.delete();
+    req = '0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One clock edge; rst_next is the reset level of the coming cycle
+  // ---------------------------------------------------------------------------
+  function void tick(cgn_lite_rsp_t rsp, bit rst_now, bit rst_next);
+    if (rst_now) begin
+      if (rsp.b_valid && !(current != null && current.write && current.aw_done && current.w_done)) begin
+        tb_fail("AXI-Lite: B response without a write");
+      end
+      if (rsp.r_valid && !(current != null && !current.write && current.aw_done)) begin
+        tb_fail("AXI-Lite: R response without a read");
+      end
+      if (current != null) begin
+        if (req.aw_valid && rsp.aw_ready) begin
+          current.aw_done = 1;
+          req.aw_valid    = 0;
+        end
+        if (req.w_valid && rsp.w_ready) begin
+          current.w_done = 1;
+          req.w_valid    = 0;
+        end
+        if (req.ar_valid && rsp.ar_ready) begin
+          current.aw_done = 1;
+          req.ar_valid    = 0;
+        end
+        if (req.b_ready && rsp.b_valid) begin
+          current.resp = rsp.b_resp;
+          current.done = 1;
+          current      = null;
+        end else if (req.r_ready && rsp.r_valid) begin
+          current.resp  = rsp.r.resp;
+          current.rdata = rsp.r.data;
+          current.done  = 1;
+          current       = null;
+        end
+      end
+    end
+
+    if (!rst_next) begin
+      abort_all();
+      return;
+    end
+
+    if (current == null && queue.size() > 0) begin
+      current     = queue.pop_front();
+      wait_cycles = current.delay;
+    end
+
+    req.b_ready = no_delay || ($urandom_range(99, 0) < ready_percent);
+    req.r_ready = no_delay || ($urandom_range(99, 0) < ready_percent);
+    if (current == null) return;
+
+    if (wait_cycles > 0) begin
+      wait_cycles--;
+      return;
+    end
+
+    if (current.write) begin
+      if (!current.aw_done && !req.aw_valid) begin
+        req.aw_valid = 1;
+        req.aw.addr  = current.addr;
+        req.aw.prot  = '0;
+      end
+      if (!current.w_done && !req.w_valid) begin
+        if (current.w_skew > 0) begin
+          current.w_skew--;
+        end else begin
+          req.w_valid = 1;
+          req.w.data  = current.data;
+          req.w.strb  = current.strb;
+        end
+      end
+    end else if (!current.aw_done && !req.ar_valid) begin
+      req.ar_valid = 1;
+      req.ar.addr  = current.addr;
+      req.ar.prot  = '0;
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Blocking accesses
+  // ---------------------------------------------------------------------------
+  function cgn_tb_lite_op make_op(bit write, logic [31:0] addr, logic [31:0] data,
+                                  logic [3:0] strb);
+    cgn_tb_lite_op op = new();
+    op.write  = write;
+    op.addr   = addr;
+    op.data   = data;
+    op.strb   = strb;
+    op.delay  = no_delay ? 0 : $urandom_range(max_delay, 0);
+    op.w_skew = no_delay ? 0 : $urandom_range(2, 0);
+    return op;
+  endfunction
+
+  task automatic wait_done(cgn_tb_lite_op op);
+    while (!op.done) @(posedge vif.clk_i);
+  endtask
+
+  task automatic write(logic [31:0] addr, logic [31:0] data, output logic [1:0] resp,
+                       input logic [3:0] strb = 4'hF);
+    cgn_tb_lite_op op = make_op(1'b1, addr, data, strb);
+    queue.push_back(op);
+    wait_done(op);
+    resp = op.aborted ? AxiRespSlverr : op.resp;
+  endtask
+
+  task automatic read(logic [31:0] addr, output logic [31:0] data, output logic [1:0] resp);
+    cgn_tb_lite_op op = make_op(1'b0, addr, '0, 4'hF);
+    queue.push_back(op);
+    wait_done(op);
+    data = op.rdata;
+    resp = op.aborted ? AxiRespSlverr : op.resp;
+  endtask
+
+  // Queues an access that is driven as soon as the coming cycle is out of reset.
+  function cgn_tb_lite_op post_read_now(logic [31:0] addr);
+    cgn_tb_lite_op op = make_op(1'b0, addr, '0, 4'hF);
+    op.delay = 0;
+    queue.push_back(op);
+    return op;
+  endfunction
+
+endclass

@@ -1,0 +1,172 @@
+// =============================================================================
+// tb_top.sv
+// Top-level testbench of cgn_top
+// =============================================================================
+
+module tb_top;
+
+  import cgn_pkg::*;
+  import cgn_axi_pkg::*;
+  import cgn_tb_pkg::*;
+
+`ifdef CGN_TB_CFG
+  localparam cgn_cfg_t Cfg = `CGN_TB_CFG;
+`else
+  localparam cgn_cfg_t Cfg = CgnDefaultCfg;
+`endif
+
+  localparam longint unsigned DefaultWatchdog = 64'd20_000_000;
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and cycle count
+  // ---------------------------------------------------------------------------
+  cgn_tb_if tb_if ();
+
+  logic          rst_q;
+  cgn_axi_req_t  axi_req;
+  cgn_axi_rsp_t  axi_rsp;
+  cgn_lite_req_t reg_req;
+  cgn_lite_rsp_t reg_rsp;
+  logic          irq;
+
+  initial begin
+    tb_if.clk_i = 1'b0;
+    forever #1 tb_if.clk_i = !tb_if.clk_i;
+  end
+
+  // Reset asserts at once and ends on a clock edge.
+  always @(posedge tb_if.clk_i or posedge tb_if.rst_req) begin
+    if (tb_if.rst_req) rst_q <= 1'b0;
+    else rst_q <= 1'b1;
+  end
+
+  assign tb_if.rst_ni = rst_q && !tb_if.rst_req;
+  assign tb_if.irq    = irq;
+
+  longint unsigned cycle_q;
+
+  always @(posedge tb_if.clk_i) begin
+    cycle_q   <= cycle_q + 1;
+    now_cycle <= cycle_q + 1;
+  end
+
+  assign tb_if.cycle = cycle_q;
+
+  // ---------------------------------------------------------------------------
+  // Device under test
+  // ---------------------------------------------------------------------------
+  cgn_top #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i    (tb_if.clk_i),
+      .rst_ni   (tb_if.rst_ni),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .reg_req_i(reg_req),
+      .reg_rsp_o(reg_rsp),
+      .irq_o    (irq)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Bus models
+  // ---------------------------------------------------------------------------
+  cgn_tb_env env;
+
+  always @(posedge tb_if.clk_i) begin
+    if (env != null) begin
+      env.dram.tick(axi_req, tb_if.rst_ni, tb_if.cycle);
+      env.lite.tick(reg_rsp, tb_if.rst_ni, !tb_if.rst_req);
+      axi_rsp <= env.dram.rsp;
+      reg_req <= env.lite.req;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+  cgn_tb_wgt_mon #(
+      .Cfg(Cfg)
+  ) u_wgt_mon (
+      .clk_i          (tb_if.clk_i),
+      .rst_ni         (tb_if.rst_ni),
+      .cycle_i        (tb_if.cycle),
+      .chunk_valid_i  (u_dut.chunk_valid),
+      .chunk_ready_i  (u_dut.chunk_ready),
+      .chunk_i        (u_dut.chunk),
+      .wgt_req_valid_i(u_dut.wgt_req_valid),
+      .wgt_req_ready_i(u_dut.wgt_req_ready),
+      .wgt_req_i      (u_dut.wgt_req),
+      .slot_info_i    (u_dut.slot_info)
+  );
+
+  cgn_tb_dump_mon #(
+      .Cfg(Cfg)
+  ) u_dump_mon (
+      .clk_i        (tb_if.clk_i),
+      .rst_ni       (tb_if.rst_ni),
+      .chunk_valid_i(u_dut.chunk_valid),
+      .chunk_ready_i(u_dut.chunk_ready),
+      .chunk_i      (u_dut.chunk),
+      .post_valid_i (u_dut.post_valid),
+      .post_ready_i (u_dut.post_ready),
+      .post_i       (u_dut.post),
+      .sum_valid_i  (u_dut.sum_valid),
+      .sum_ready_i  (u_dut.sum_ready),
+      .sum_i        (u_dut.sum)
+  );
+
+  for (genvar lane = 0; lane < Cfg.NumLanes; lane++) begin : g_lane_mon
+    cgn_tb_lane_mon #(
+        .Lane(lane)
+    ) u_lane_mon (
+        .clk_i           (tb_if.clk_i),
+        .rst_ni          (tb_if.rst_ni),
+        .cycle_i         (tb_if.cycle),
+        .start_valid_i   (u_dut.lane_start_valid[lane]),
+        .start_ready_i   (u_dut.lane_start_ready[lane]),
+        .start_i         (u_dut.lane_start),
+        .bp_we_i         (u_dut.g_lane[lane].bp_we),
+        .dec_done_valid_i(u_dut.g_lane[lane].dec_done_valid),
+        .dec_done_ready_i(u_dut.g_lane[lane].dec_done_ready),
+        .done_valid_i    (u_dut.lane_done_valid[lane]),
+        .done_i          (u_dut.lane_done[lane])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watchdog
+  // ---------------------------------------------------------------------------
+  longint unsigned watchdog_limit = DefaultWatchdog;
+
+  always @(posedge tb_if.clk_i) begin
+    if (tb_if.cycle >= watchdog_limit) begin
+      $display("[%0d] ERROR watchdog expired", tb_if.cycle);
+      $display("%0d passed, %0d failed", num_passed, num_failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test
+  // ---------------------------------------------------------------------------
+  initial begin
+    string       test_name;
+    int unsigned seed;
+    tb_if.rst_req = 1'b1;
+    cycle_q       = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    if (!$value$plusargs("dump=%s", dump_dir)) dump_dir = "";
+    void'($value$plusargs("watchdog=%d", watchdog_limit));
+    void'($urandom(seed));
+    if (dump_dir != "") void'($system({"mkdir -p ", dump_dir}));
+
+    env = new(tb_if, Cfg, seed);
+    env.run(test_name);
+
+    $display("%0d passed, %0d failed", num_passed, num_failed);
+    if (num_failed > 0) $fatal(1, "test %s failed", test_name);
+    $finish;
+  end
+
+endmodule
