@@ -37,6 +37,10 @@ import "DPI-C" function int unsigned cgn_dram_read32(input longint addr);
 //   3  random CONV shapes from the seed, one to four layers, head cout 5
 //   4  small DWPW network: CONV stem to A channels, one DWPW block with residual, head
 //   5  CONV stack whose head gives every frame one class of probability 0.9 or more
+//   6  event network resembling a trained basecaller on pattern 0 samples: a step detector
+//      and level binner (1-2 k6 stride 2, 2-5 k1, head 5-5). About 78 percent of frames
+//      have one class of probability 0.9 or more, 12 percent have a second class of 0.2
+//      or more (blank against a base, or two bases), and blank runs have a median of 4
 // Returns the weight image size in bytes, or a negative value when the kind does not fit.
 import "DPI-C" function int cgn_net_build(
   input int unsigned seed,

@@ -212,6 +212,7 @@ struct Prediction {
   uint8_t cpl[32] = {};
   std::vector<uint8_t> result;  // expected bytes of the result area
   std::vector<uint8_t> written; // 1 where the block writes the byte
+  int kind = -1;  // builder kind of the network, -1 when unknown
   bool guarded = false;
   uint8_t guard = 0;
 };
@@ -235,6 +236,8 @@ struct BuildCfg {
 
 int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr,
               const BuildCfg& cfg);
+// Kind of the last build at model_addr, or -1 when the image there no longer matches it
+int built_kind(uint64_t model_addr, const ModelHeader& header);
 std::vector<uint16_t> sample_values(uint32_t seed, int pattern, unsigned n);
 void samples_build(uint32_t seed, int pattern, unsigned n, uint64_t addr);
 

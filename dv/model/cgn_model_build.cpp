@@ -7,12 +7,27 @@
 #include <cmath>
 #include <cstdio>
 #include <cstring>
+#include <map>
 
 #include "cgn_model.h"
 
 namespace cgn {
 
 namespace {
+
+// -----------------------------------------------------------------------------
+// Builder kind of each model address, for the dumps
+// -----------------------------------------------------------------------------
+struct BuiltKind {
+  int kind = -1;
+  uint64_t weight_addr = 0;
+  uint32_t weight_crc = 0;
+};
+
+std::map<uint64_t, BuiltKind>& built_kinds() {
+  static std::map<uint64_t, BuiltKind> kinds;
+  return kinds;
+}
 
 // -----------------------------------------------------------------------------
 // Deterministic random numbers
@@ -43,6 +58,21 @@ constexpr uint16_t kInputScale = 0x1000;  // 16.0 in Q8.8: one MAD maps to 16
 constexpr int kPeakCenter[kNumClasses] = {0, -100, -50, 50, 100};
 constexpr int kPeakOffset[kNumClasses] = {150, 0, 60, 100, 30};
 constexpr unsigned kPeakMult = 5;
+
+// Event head: a triangle of half-width kBumpWidth turns the step size into a stay level and
+// the level after the step into four overlapping base bins centred on kBinCenter
+constexpr int kBumpWidth = 85;
+constexpr int kBinCenter[kNumClasses - 1] = {-128, -43, 43, 127};
+constexpr int kEventTaps = 6;
+constexpr int kEventWeight = 16;
+
+// Event head in tenths of a nat per feature step of 127, scaled to Q5.10 by kHeadMult
+constexpr int kHeadBlank = 60;
+constexpr int kHeadBin = 60;
+constexpr int kHeadStay = 50;
+constexpr int kHeadBaseBias = -1270;
+constexpr uint16_t kHeadMult = 52838;  // 1024 / 1270 in 0.16
+constexpr uint8_t kHeadShift = 16;
 
 // -----------------------------------------------------------------------------
 // Network shapes
@@ -151,6 +181,12 @@ std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned chann
       layers.push_back(conv(1, 4, 5, 1, 1, 2, kActNone));
       layers.push_back(conv(4, 1, 3, 1, 1, 1, kActTable));
       layers.push_back(conv(1, 5, 1, 1, 1, 0, kActNone));
+      break;
+    // Event network: a step detector and a level binner in place of a trained basecaller
+    case 6:
+      layers.push_back(conv(1, 2, kEventTaps, 2, 1, 2, kActNone));
+      layers.push_back(conv(2, 5, 1, 1, 1, 0, kActTable));
+      layers.push_back(conv(5, 5, 1, 1, 1, 0, kActNone));
       break;
     default:
       break;
@@ -376,6 +412,13 @@ void make_quantizer(int8_t table[256]) {
   }
 }
 
+void make_bump(int8_t table[256]) {
+  for (int i = 0; i < 256; ++i) {
+    int distance = std::abs(i - 128);
+    table[i] = int8_t(std::max(0, 127 * (kBumpWidth - distance) / kBumpWidth));
+  }
+}
+
 void make_quality(Rng& rng, uint8_t quality[256]) {
   for (unsigned q = 0; q < 256; ++q) {
     double error = 1.0 - std::exp(-(4.0 * q + 2.0) / 1024.0);
@@ -385,15 +428,63 @@ void make_quality(Rng& rng, uint8_t quality[256]) {
   }
 }
 
+// Event network: layer 0 takes the step size and the level after the step, layer 1 the stay
+// and bin features, layer 2 the logits. Only layer 0 is calibrated.
+void event_weights(Builder& builder, const Layer& layer, size_t index, Rng& rng) {
+  ChannelParam param;
+  param.mult = 1;
+  if (index == 0) {
+    for (int j = 0; j < kEventTaps; ++j) {
+      bool after = j >= kEventTaps / 2;
+      builder.set_weight(layer, unsigned(j), 0, 0, int8_t(after ? kEventWeight : -kEventWeight));
+      builder.set_weight(layer, unsigned(j), 0, 1, int8_t(after ? kEventWeight : 0));
+    }
+  } else if (index == 1) {
+    builder.set_weight(layer, 0, 0, 0, 1);
+    builder.set_pw(layer, 0, param);
+    for (unsigned c = 1; c < kNumClasses; ++c) {
+      builder.set_weight(layer, 0, 1, c, 1);
+      param.bias = -kBinCenter[c - 1];
+      builder.set_pw(layer, c, param);
+    }
+  } else {
+    param.mult = kHeadMult;
+    param.shift = kHeadShift;
+    for (unsigned c = 0; c < kNumClasses; ++c) {
+      if (c == 0) {
+        builder.set_weight(layer, 0, 0, 0, int8_t(kHeadBlank));
+        param.bias = 0;
+      } else {
+        builder.set_weight(layer, 0, 0, c, int8_t(-kHeadStay));
+        builder.set_weight(layer, 0, c, c, int8_t(kHeadBin));
+        param.bias = kHeadBaseBias;
+      }
+      // Small offsets per class keep two bins from tying exactly at their crossing
+      param.bias += rng.range(-60, 60);
+      builder.set_pw(layer, c, param);
+    }
+  }
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
 // Network builder
 // -----------------------------------------------------------------------------
+// Kinds 0 to 4 have random weights and give near-uniform outputs. Kind 5 makes every frame
+// peaked. Kind 6 behaves like a trained basecaller on the random-walk samples (pattern 0).
+// Its layer 0 (kernel 6, stride 2) forms the step across the middle of its window and the
+// level after it. Layer 1 turns the step into a stay feature, high when the signal is flat,
+// and the level into four overlapping triangular bins, one per base. The head makes flat
+// frames a confident blank and steps a confident base, so blank runs follow the dwell times
+// of the signal (median 4 frames). Small steps give frames where blank and a base compete,
+// and levels between two bin centres give frames where two bases compete. On pattern 0
+// about 78 percent of frames have one class of 0.9 or more and 12 percent have a second
+// class of 0.2 or more.
 int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr,
               const BuildCfg& cfg) {
   const unsigned a = cfg.array_dim;
-  if (kind < 0 || kind > 5 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
+  if (kind < 0 || kind > 6 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
   Rng rng(uint64_t(seed) * 0x100000001B3ull + uint64_t(kind) * 0x9E37ull + 1);
 
   // Random shapes shrink their channel limit until the regions fit below the staging area
@@ -420,11 +511,15 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
     int8_t table[256];
     if (kind == 5 && l == 1) {
       make_quantizer(table);
+    } else if (kind == 6 && l == 1) {
+      make_bump(table);
     } else {
       make_table(rng, table);
     }
     builder.set_table(layer, table);
-    if (kind == 5 && l == 2) {
+    if (kind == 6) {
+      event_weights(builder, layer, l, rng);
+    } else if (kind == 5 && l == 2) {
       for (unsigned c = 0; c < kNumClasses; ++c) {
         builder.set_weight(layer, 0, 0, c, int8_t(kPeakCenter[c]));
         ChannelParam param;
@@ -449,6 +544,7 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
     const Layer& layer = layers[l];
     bool final_layer = l + 1 == layers.size();
     if (kind == 5 && l == 2) continue;
+    if (kind == 6 && l > 0) continue;
 
     ChannelParam unit;
     unit.mult = 1;
@@ -473,6 +569,8 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
         param = calibrate(stats, 4000.0, mean, rng);
       } else if (kind == 5) {
         param = calibrate(stats, 50.0, 0.0, rng);
+      } else if (kind == 6) {
+        param = calibrate(stats, c == 0 ? 64.0 : 96.0, 0.0, rng);
       } else {
         double sigma = layer.residual ? 20.0 : 36.0;
         param = calibrate(stats, sigma, sigma * (rng.unit() * 0.6 - 0.2), rng);
@@ -481,8 +579,17 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
     }
   }
 
-  builder.flush(layers.size(), input_scale, quality);
+  ModelImage model = builder.flush(layers.size(), input_scale, quality);
+  built_kinds()[model_addr] = {kind, model.header.weight_addr, model.header.weight_crc};
   return int(builder.bytes());
+}
+
+int built_kind(uint64_t model_addr, const ModelHeader& header) {
+  auto found = built_kinds().find(model_addr);
+  if (found == built_kinds().end()) return -1;
+  const BuiltKind& built = found->second;
+  if (built.weight_addr != header.weight_addr || built.weight_crc != header.weight_crc) return -1;
+  return built.kind;
 }
 
 // -----------------------------------------------------------------------------

@@ -68,6 +68,7 @@ Prediction predict(uint64_t model_addr, uint64_t sample_addr, unsigned n, unsign
                    unsigned mad_floor, unsigned array_dim) {
   Prediction pred;
   pred.image = model_read(model_addr);
+  pred.kind = built_kind(model_addr, pred.image.header);
   pred.model_bytes.resize(kModelImageBytes);
   dram_read(model_addr, pred.model_bytes.data(), kModelImageBytes);
   pred.array_dim = array_dim;
@@ -185,6 +186,7 @@ void dump(const Prediction& pred, const std::string& dir) {
                  pred.mad_floor);
     std::fprintf(meta, "median %u\nmad %u\nsaturations %u\nbases %zu\n", pred.norm.median,
                  pred.norm.mad, pred.norm.saturations, pred.decode.bases.size());
+    if (pred.kind >= 0) std::fprintf(meta, "kind %d\n", pred.kind);
     std::fclose(meta);
   }
 

@@ -8,7 +8,8 @@
 //   g++ -std=c++17 -O2 -DCGN_MODEL_SELFTEST -Idv/model dv/model/cgn_model_core.cpp
 //       dv/model/cgn_model_dram.cpp dv/model/cgn_model_decode.cpp dv/model/cgn_model_build.cpp
 //       dv/model/cgn_model_chunk.cpp dv/model/model_selftest.cpp -o build/model/model_selftest
-// With "--dump DIR COUNT [KIND [HASH_WIDTH]]" it writes generated chunks for dv/py instead.
+// With "--dump DIR COUNT [KIND [HASH_WIDTH [BEAM]]]" it writes generated chunks for dv/py
+// instead. A KIND or BEAM of -1 takes the mix of kinds or widths.
 
 #ifdef CGN_MODEL_SELFTEST
 
@@ -323,7 +324,7 @@ void test_builders() {
   const uint64_t weight_addr = 0x20000000;
   const uint64_t sample_addr = 0x30000000;
   for (const BuildCfg& cfg : configs) {
-    for (int kind = 0; kind <= 5; ++kind) {
+    for (int kind = 0; kind <= 6; ++kind) {
       std::string name = "kind " + std::to_string(kind) + " A " + std::to_string(cfg.array_dim) +
                          " spad " + std::to_string(cfg.spad_bytes >> 10) + " KiB";
       dram_clear();
@@ -377,6 +378,26 @@ void test_builders() {
         }
         expect(greedy_width.bases == greedy, name + " width 1 equals greedy");
       }
+
+      // Event network: mostly confident frames, with a share of two competing classes
+      if (kind == 6) {
+        unsigned confident = 0;
+        unsigned competing = 0;
+        const std::vector<int16_t>& logits = pred.layers.back().logits;
+        for (unsigned f = 0; f < pred.frames; ++f) {
+          int32_t logp[kNumClasses];
+          log_softmax_q(&logits[size_t(f) * kNumClasses], logp);
+          std::sort(logp, logp + kNumClasses);
+          if (std::exp(logp[kNumClasses - 1] / 1024.0) >= 0.9) ++confident;
+          if (std::exp(logp[kNumClasses - 2] / 1024.0) >= 0.2) ++competing;
+        }
+        double frames = double(std::max(1u, pred.frames));
+        std::printf("  %s: %.2f of frames confident, %.2f competing\n", name.c_str(),
+                    confident / frames, competing / frames);
+        expect(confident >= 0.6 * frames, name + " mostly confident frames");
+        expect(competing >= 0.05 * frames && competing <= 0.3 * frames,
+               name + " share of competing frames");
+      }
     }
   }
 }
@@ -384,7 +405,7 @@ void test_builders() {
 // -----------------------------------------------------------------------------
 // Dump of generated chunks for the NumPy checks
 // -----------------------------------------------------------------------------
-int dump_chunks(const std::string& dir, unsigned count, int only_kind) {
+int dump_chunks(const std::string& dir, unsigned count, int only_kind, int only_beam) {
   const BuildCfg cfg = {64, 1u << 20, 16, 512};
   const uint64_t model_addr = 0x10000000;
   const uint64_t weight_addr = 0x20000000;
@@ -399,8 +420,9 @@ int dump_chunks(const std::string& dir, unsigned count, int only_kind) {
     for (const Layer& layer : image.layers) product *= layer.stride;
     unsigned limit = std::min<unsigned>(kMaxSamples, kMaxFrames * product);
     unsigned n = 1 + (i * 7919u) % limit;
-    samples_build(200 + i, int(i % 3 == 2 ? 4 : 0), n, sample_addr);
-    unsigned beam = 1 + (i * 13u) % 32;
+    // The event network is built for the random walk, so it never sees uniform noise
+    samples_build(200 + i, int(i % 3 == 2 && kind != 6 ? 4 : 0), n, sample_addr);
+    unsigned beam = only_beam >= 0 ? unsigned(only_beam) : 1 + (i * 13u) % 32;
     Prediction pred = predict(model_addr, sample_addr, n, beam, 1, cfg.array_dim);
     char name[32];
     std::snprintf(name, sizeof(name), "/chunk%04u", i);
@@ -416,7 +438,8 @@ int main(int argc, char** argv) {
   if (argc >= 3 && std::string(argv[1]) == "--dump") {
     unsigned count = argc >= 4 ? unsigned(std::atoi(argv[3])) : 16;
     if (argc >= 6) set_hash_width(unsigned(std::atoi(argv[5])));
-    return dump_chunks(argv[2], count, argc >= 5 ? std::atoi(argv[4]) : -1);
+    return dump_chunks(argv[2], count, argc >= 5 ? std::atoi(argv[4]) : -1,
+                       argc >= 7 ? std::atoi(argv[6]) : -1);
   }
   test_numeric();
   test_normalize();
