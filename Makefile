@@ -121,10 +121,15 @@ numpy:
 # Sign-off runs outside the per-landing CI
 # -----------------------------------------------------------------------------
 formal:
+	@mkdir -p $(BUILD)/formal
 	@set -e; for f in $(wildcard formal/*/*.sby); do \
+	  name=$$(basename $$f .sby); \
 	  echo "== sby $$f"; \
-	  sby -f -d $(BUILD)/formal/$$(basename $$f .sby) $$f; \
+	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby > $(CURDIR)/$(BUILD)/formal/$$name.log 2>&1) \
+	    || { tail -20 $(BUILD)/formal/$$name.log; exit 1; }; \
+	  grep -h "DONE (" $(BUILD)/formal/$$name.log; \
 	done
+	@echo "formal: every proof passed"
 
 clean:
 	rm -rf $(BUILD)

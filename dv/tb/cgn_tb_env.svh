@@ -269,6 +269,7 @@ class cgn_tb_env;
       "retire_busy": test_retire_busy();
       "perf":        test_perf();
       "lanes":       test_lanes();
+      "slot_cmds":   test_slot_cmds();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();

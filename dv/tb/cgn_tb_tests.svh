@@ -657,3 +657,64 @@ task automatic test_lanes();
   tb_check(out_of_order, "lanes never finished out of ring order");
   final_checks();
 endtask
+
+// -----------------------------------------------------------------------------
+// slot_cmds
+// -----------------------------------------------------------------------------
+task automatic test_slot_cmds();
+  cgn_tb_chunk      chunk;
+  cgn_load_result_e result;
+  cgn_cmd_result_e  cmd_result;
+  logic      [31:0] data;
+  start();
+  if (!build_net(0, 0, seed)) begin
+    tb_fail("cannot build network kind 0");
+    return;
+  end
+
+  // LOAD with a bus error on the quality table only
+  dram.add_error(model_addr(0) + 64'(ModelQualOffset), ModelQualBytes, 1, 0, AxiRespSlverr);
+  host.start_load(0, model_addr(0));
+  host.wait_load(0, result);
+  tb_check(result == LoadResultBus, $sformatf("LOAD with a bad quality table ended %s", result.name()));
+  dram.clear_errors();
+  host.expect_slot_cmd(SlotCmdVerify, 0, CmdResultRefused);
+  host.expect_slot_cmd(SlotCmdActivate, 0, CmdResultRefused);
+  host.slot_status(0, data);
+  tb_check(data[1:0] == SlotLoading && data[2] == 1'b0, $sformatf(
+           "slot 0 state %0d verified %0d after a failed LOAD", data[1:0], data[2]));
+
+  // ERASE, then a clean LOAD and VERIFY
+  host.expect_slot_cmd(SlotCmdErase, 0, CmdResultOk);
+  host.slot_status(0, data);
+  tb_check(data[1:0] == SlotEmpty, $sformatf("slot 0 state %0d after ERASE", data[1:0]));
+  host.bring_up(0, model_addr(0), 0);
+
+  // A repeated VERIFY clears the mark while it runs, so ACTIVATE is refused meanwhile
+  host.slot_cmd(SlotCmdVerify, 0, cmd_result);
+  tb_check(cmd_result == CmdResultOk, $sformatf("repeated VERIFY answered %s", cmd_result.name()));
+  host.slot_status(0, data);
+  if (data[6:4] == LoadResultRunning) begin
+    tb_check(data[2] == 1'b0, "verified mark still set while VERIFY runs");
+    host.expect_slot_cmd(SlotCmdActivate, 0, CmdResultRefused);
+  end else begin
+    tb_info("repeated VERIFY ended before its status was read");
+  end
+  host.wait_load(0, result);
+  tb_check(result == LoadResultOk, $sformatf("repeated VERIFY ended %s", result.name()));
+  host.expect_slot_cmd(SlotCmdActivate, 0, CmdResultOk);
+  sb.slot_loaded(0, model_addr(0));
+
+  // Unknown command codes and slots out of range
+  host.wr(RegSlotCmd, {16'h0, 8'd0, 5'h0, 3'd6});
+  do begin
+    host.rd(RegSlotCmdResult, data);
+  end while (data[31]);
+  tb_check(data[1:0] == CmdResultRange, $sformatf("unknown command code answered %0d", data[1:0]));
+  host.expect_slot_cmd(SlotCmdErase, cfg.NumSlots, CmdResultRange);
+
+  // The slot serves chunks afterwards
+  submit(make_desc(0, 300, 0), chunk);
+  drain();
+  final_checks();
+endtask
