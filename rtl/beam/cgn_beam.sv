@@ -33,11 +33,11 @@ module cgn_beam
     input  logic                                        lp_rd_bank_i,
     input  logic            [           FrameWidth-2:0] lp_rd_frame_i,
     input  logic            [           ClassWidth-1:0] lp_rd_class_i,
-    output logic            [           LogitWidth-1:0] lp_rd_data_o
+    output logic            [            LogpWidth-1:0] lp_rd_data_o
 );
 
   localparam int unsigned NumBanks = 2;
-  localparam int unsigned VecWidth = NumClasses * LogitWidth;
+  localparam int unsigned VecWidth = NumClasses * LogpWidth;
   localparam int unsigned BankFrames = Cfg.MaxFrames;
   localparam int unsigned Depth = Cfg.MaxBeam;
   localparam int unsigned StartDepth = 2;
@@ -70,6 +70,7 @@ module cgn_beam
   frame_t                          bank_wr_addr[NumBanks];
   vec_t                            bank_wr_data[NumBanks];
 
+  vec_t                            logit_wide;
   logic                            lp_bank_q;
   class_t                          lp_class_q;
 
@@ -183,6 +184,13 @@ module cgn_beam
   // ---------------------------------------------------------------------------
   // Logit banks, overwritten in place by log-probabilities
   // ---------------------------------------------------------------------------
+  // Logits are widened to Q5.13 as they are written, which maps -32768 onto LogZero
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      logit_wide[c*LogpWidth+:LogpWidth] = {logit_data_i[c*LogitWidth+:LogitWidth], LogitShift'(0)};
+    end
+  end
+
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
     logic vpu_hit;
     logic trace_hit;
@@ -193,7 +201,7 @@ module cgn_beam
     always_comb begin
       bank_wr_en[b]   = vpu_hit || (sm_wr_en && chunk_q.bank == b[0]);
       bank_wr_addr[b] = vpu_hit ? logit_frame_i : sm_wr_frame;
-      bank_wr_data[b] = vpu_hit ? logit_data_i : sm_wr_data;
+      bank_wr_data[b] = vpu_hit ? logit_wide : sm_wr_data;
       bank_rd_en[b]   = trace_hit || (sm_rd_en && chunk_q.bank == b[0]);
       bank_rd_addr[b] = trace_hit ? lp_rd_frame_i : sm_rd_frame;
     end
@@ -219,7 +227,7 @@ module cgn_beam
     end
   end
 
-  assign lp_rd_data_o = bank_rd_data[lp_bank_q][int'(lp_class_q)*LogitWidth+:LogitWidth];
+  assign lp_rd_data_o = bank_rd_data[lp_bank_q][int'(lp_class_q)*LogpWidth+:LogpWidth];
 
   // ---------------------------------------------------------------------------
   // Log-softmax

@@ -8,7 +8,9 @@ package cgn_beam_pkg;
   // ---------------------------------------------------------------------------
   // Widths and constants
   // ---------------------------------------------------------------------------
-  localparam int unsigned LogpWidth = 16;
+  // Q5.13 inside the lane, widened from the Q5.10 logits
+  localparam int unsigned LogpWidth = cgn_pkg::LogProbWidth;
+  localparam int unsigned LogitShift = 3;
   localparam int unsigned HashMaxWidth = 48;
   localparam int unsigned RankWidth = 5;
   localparam int unsigned ClassWidth = 3;
@@ -20,9 +22,9 @@ package cgn_beam_pkg;
   typedef logic [RankWidth-1:0] rank_t;
   typedef logic [ClassWidth-1:0] class_t;
 
-  localparam logp_t LogZero = logp_t'(-32768);
+  localparam logp_t LogZero = logp_t'(-262144);
   localparam logp_t LogOne = logp_t'(0);
-  localparam logp_t LogMax = logp_t'(32767);
+  localparam logp_t LogMax = logp_t'(262143);
 
   // Feedback of the primitive x^48 + x^47 + x^21 + x^20 + 1. The start value is not all
   // ones, because from all ones a prefix with a leading T collides with the same prefix
@@ -49,8 +51,8 @@ package cgn_beam_pkg;
   // ---------------------------------------------------------------------------
   typedef logic signed [LogpWidth+1:0] logp_wide_t;
 
-  localparam logp_wide_t WideMin = logp_wide_t'(-32768);
-  localparam logp_wide_t WideMax = logp_wide_t'(32767);
+  localparam logp_wide_t WideMin = logp_wide_t'(-262144);
+  localparam logp_wide_t WideMax = logp_wide_t'(262143);
 
   function automatic logp_t sat_logp(logp_wide_t value);
     if (value < WideMin) begin

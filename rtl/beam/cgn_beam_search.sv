@@ -10,25 +10,25 @@ module cgn_beam_search
     parameter cgn_cfg_t    Cfg       = CgnBuildCfg,
     parameter int unsigned HashWidth = HashMaxWidth
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        start_i,
-    input  logic            [            BeamWidth-1:0] width_i,
-    input  logic            [           FrameWidth-1:0] frames_i,
-    input  logic                                        y_valid_i,
-    input  logic            [NumClasses*LogitWidth-1:0] y_i,
-    output logic                                        y_ready_o,
-    output logic                                        clear_o,
-    output logic                                        cand_valid_o,
-    output cgn_beam_entry_t                             cand_o,
-    input  logic                                        cand_ready_i,
-    input  cgn_beam_entry_t                             entry_i     [Cfg.MaxBeam],
-    input  logic            [          Cfg.MaxBeam-1:0] valid_i,
-    output logic                                        bp_we_o,
-    output logic            [           FrameWidth-2:0] bp_frame_o,
-    output logic            [          BpWordWidth-1:0] bp_data_o,
-    output logic                                        done_o,
-    output logic                                        idle_o
+    input  logic                                       clk_i,
+    input  logic                                       rst_ni,
+    input  logic                                       start_i,
+    input  logic            [           BeamWidth-1:0] width_i,
+    input  logic            [          FrameWidth-1:0] frames_i,
+    input  logic                                       y_valid_i,
+    input  logic            [NumClasses*LogpWidth-1:0] y_i,
+    output logic                                       y_ready_o,
+    output logic                                       clear_o,
+    output logic                                       cand_valid_o,
+    output cgn_beam_entry_t                            cand_o,
+    input  logic                                       cand_ready_i,
+    input  cgn_beam_entry_t                            entry_i     [Cfg.MaxBeam],
+    input  logic            [         Cfg.MaxBeam-1:0] valid_i,
+    output logic                                       bp_we_o,
+    output logic            [          FrameWidth-2:0] bp_frame_o,
+    output logic            [         BpWordWidth-1:0] bp_data_o,
+    output logic                                       done_o,
+    output logic                                       idle_o
 );
 
   localparam int unsigned Depth = Cfg.MaxBeam;
@@ -37,7 +37,7 @@ module cgn_beam_search
 
   localparam hash_t KeyMask = hash_t'((64'd1 << HashWidth) - 64'd1);
 
-  typedef logic [NumClasses*LogitWidth-1:0] vec_t;
+  typedef logic [NumClasses*LogpWidth-1:0] vec_t;
   typedef logic [CountWidth-1:0] count_t;
 
   typedef enum logic [1:0] {
@@ -118,7 +118,7 @@ module cgn_beam_search
   logic                              done_q;
 
   function automatic logp_t class_logp(vec_t vec, class_t cls);
-    return logp_t'(vec[int'(cls)*LogitWidth+:LogitWidth]);
+    return logp_t'(vec[int'(cls)*LogpWidth+:LogpWidth]);
   endfunction
 
   function automatic logic key_equal(hash_t a, hash_t b);

@@ -1,6 +1,6 @@
 // =============================================================================
 // cgn_beam_softmax.sv
-// Per-frame Q5.10 log-softmax running ahead of the search
+// Per-frame Q5.13 log-softmax running ahead of the search
 // =============================================================================
 
 module cgn_beam_softmax
@@ -9,23 +9,23 @@ module cgn_beam_softmax
 #(
     parameter cgn_cfg_t Cfg = CgnBuildCfg
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             start_i,
-    input  logic [           FrameWidth-1:0] frames_i,
-    output logic                             rd_en_o,
-    output logic [           FrameWidth-2:0] rd_frame_o,
-    input  logic [NumClasses*LogitWidth-1:0] rd_data_i,
-    output logic                             wr_en_o,
-    output logic [           FrameWidth-2:0] wr_frame_o,
-    output logic [NumClasses*LogitWidth-1:0] wr_data_o,
-    output logic                             y_valid_o,
-    output logic [NumClasses*LogitWidth-1:0] y_o,
-    input  logic                             y_ready_i,
-    output logic                             idle_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            start_i,
+    input  logic [          FrameWidth-1:0] frames_i,
+    output logic                            rd_en_o,
+    output logic [          FrameWidth-2:0] rd_frame_o,
+    input  logic [NumClasses*LogpWidth-1:0] rd_data_i,
+    output logic                            wr_en_o,
+    output logic [          FrameWidth-2:0] wr_frame_o,
+    output logic [NumClasses*LogpWidth-1:0] wr_data_o,
+    output logic                            y_valid_o,
+    output logic [NumClasses*LogpWidth-1:0] y_o,
+    input  logic                            y_ready_i,
+    output logic                            idle_o
 );
 
-  localparam int unsigned VecWidth = NumClasses * LogitWidth;
+  localparam int unsigned VecWidth = NumClasses * LogpWidth;
   localparam int unsigned AheadFrames = 4;
   localparam int unsigned AheadWidth = $clog2(AheadFrames + 1);
   localparam int unsigned ChainSteps = NumClasses - 1;
@@ -54,7 +54,7 @@ module cgn_beam_softmax
   logic                    lp_valid_q;
 
   function automatic logp_t class_logit(vec_t vec, int unsigned cls);
-    return logp_t'(vec[cls*LogitWidth+:LogitWidth]);
+    return logp_t'(vec[cls*LogpWidth+:LogpWidth]);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -133,8 +133,8 @@ module cgn_beam_softmax
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      lp[c*LogitWidth+:LogitWidth] = sat_logp(logp_wide_t'(class_logit(stage_logits[Latency-1], c))
-                                              - logp_wide_t'(partial[ChainSteps]));
+      lp[c*LogpWidth+:LogpWidth] = sat_logp(logp_wide_t'(class_logit(stage_logits[Latency-1], c)) -
+                                            logp_wide_t'(partial[ChainSteps]));
     end
   end
 

@@ -84,6 +84,7 @@ package cgn_pkg;
   localparam int unsigned ParamBlockBytes = 8448;
   localparam int unsigned NumClasses     = 5;
   localparam int unsigned LogitWidth     = 16;
+  localparam int unsigned LogProbWidth   = 19;
 
   typedef logic [CtxWidth-1:0]      ctx_id_t;
   typedef logic [SlotWidth-1:0]     slot_id_t;

@@ -703,7 +703,7 @@ module cgn_top
     logic                 lp_rd_bank;
     logic [FrameWidth-2:0] lp_rd_frame;
     logic [2:0]           lp_rd_class;
-    logic [LogitWidth-1:0] lp_rd_data;
+    logic [LogProbWidth-1:0] lp_rd_data;
 
     cgn_beam #(
       .Cfg (Cfg)

@@ -24,7 +24,7 @@ module cgn_trace
     output logic                               lp_rd_bank_o,
     output logic            [  FrameWidth-2:0] lp_rd_frame_o,
     output logic            [             2:0] lp_rd_class_o,
-    input  logic            [  LogitWidth-1:0] lp_rd_data_i,
+    input  logic            [LogProbWidth-1:0] lp_rd_data_i,
     output logic                               qual_req_valid_o,
     output slot_id_t                           qual_req_slot_o,
     output logic            [             7:0] qual_req_index_o,
@@ -56,7 +56,7 @@ module cgn_trace
   localparam int unsigned BeatDepth = 4;
   localparam int unsigned CountWidth = $clog2(BeatDepth + 1);
   localparam int unsigned PendWidth = 3;
-  localparam int unsigned QualShift = 2;
+  localparam int unsigned QualShift = 5;
 
   localparam logic [7:0] AsciiA = 8'h41;
   localparam logic [7:0] AsciiC = 8'h43;
@@ -390,13 +390,13 @@ module cgn_trace
   assign lp_rd_frame_o = p1_frame_q;
   assign lp_rd_class_o = path_rd_data;
 
-  // Index 0 for a log-probability of 0 or above, else min(255, -y / 4)
+  // Index 0 for a log-probability of 0 or above, else min(255, -y / 32)
   always_comb begin
-    logic signed [LogitWidth:0] negated;
-    negated = -(LogitWidth + 1)'($signed(lp_rd_data_i));
-    if (negated[LogitWidth]) begin
+    logic signed [LogProbWidth:0] negated;
+    negated = -(LogProbWidth + 1)'($signed(lp_rd_data_i));
+    if (negated[LogProbWidth]) begin
       qual_index = '0;
-    end else if (negated[LogitWidth-1:QualShift+8] != '0) begin
+    end else if (negated[LogProbWidth-1:QualShift+8] != '0) begin
       qual_index = '1;
     end else begin
       qual_index = negated[QualShift+:8];

@@ -13,7 +13,8 @@
 
 namespace {
 
-constexpr int kLogZero = -32768;
+constexpr int kLogZero = -262144;
+constexpr int kLogMax = 262143;
 constexpr int kClasses = 5;
 constexpr int kMaxFrames = 1024;
 constexpr uint64_t kPoly = 0x800000300001ull;
@@ -38,20 +39,20 @@ struct Frame {
   int folds = 0;
 };
 
-int table[256];
+int table[257];
 bool table_ready = false;
 int logits[kMaxFrames][kClasses];
 std::vector<Frame> result;
 
 void build_table() {
-  for (int i = 0; i < 256; i++) {
-    double x = (32.0 * i + 16.0) / 1024.0;
-    table[i] = static_cast<int>(std::floor(1024.0 * std::log(1.0 + std::exp(-x)) + 0.5));
+  for (int j = 0; j < 256; j++) {
+    table[j] = static_cast<int>(std::floor(8192.0 * std::log1p(std::exp(-j / 32.0)) + 0.5));
   }
+  table[256] = 0;
   table_ready = true;
 }
 
-int sat(long v) { return v < -32768 ? -32768 : (v > 32767 ? 32767 : static_cast<int>(v)); }
+int sat(long v) { return v < kLogZero ? kLogZero : (v > kLogMax ? kLogMax : static_cast<int>(v)); }
 
 int add(int a, int y) { return (a == kLogZero || y == kLogZero) ? kLogZero : sat(long(a) + y); }
 
@@ -60,8 +61,11 @@ int logadd(int a, int b) {
   int lo = std::min(a, b);
   if (lo == kLogZero) return hi;
   long d = long(hi) - lo;
-  int i = static_cast<int>(std::min(255L, d >> 5));
-  return sat(long(hi) + table[i]);
+  if (d >= 65536) return hi;
+  int i = static_cast<int>(d >> 8);
+  long r = d & 255;
+  long correction = ((table[i] - table[i + 1]) * r + 128) >> 8;
+  return sat(long(hi) + table[i] - correction);
 }
 
 int renorm(int v, int best) { return v == kLogZero ? kLogZero : sat(long(v) - best); }
@@ -135,11 +139,13 @@ int beam_ref_run(int width, int hash_width, int frames) {
 
   for (int f = 0; f < frames; f++) {
     Frame& out = result[f];
-    int s = logits[f][0];
-    for (int c = 1; c < kClasses; c++) s = logadd(s, logits[f][c]);
+    int wide[kClasses];
+    for (int c = 0; c < kClasses; c++) wide[c] = 8 * logits[f][c];
+    int s = wide[0];
+    for (int c = 1; c < kClasses; c++) s = logadd(s, wide[c]);
     int y[kClasses];
     for (int c = 0; c < kClasses; c++) {
-      y[c] = sat(long(logits[f][c]) - s);
+      y[c] = sat(long(wide[c]) - s);
       out.lp[c] = y[c];
     }
 

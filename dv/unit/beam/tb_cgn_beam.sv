@@ -92,7 +92,7 @@ module tb_cgn_beam;
   logic                             lp_bank      [NumDuts];
   logic            [FrameWidth-2:0] lp_frame     [NumDuts];
   logic            [           2:0] lp_class     [NumDuts];
-  logic            [          15:0] lp_data      [NumDuts];
+  logic            [ LogpWidth-1:0] lp_data      [NumDuts];
 
   for (genvar d = 0; d < NumDuts; d++) begin : g_dut
     cgn_beam #(
@@ -600,8 +600,8 @@ module tb_cgn_beam;
 
   function automatic int quality_index(int lp);
     if (lp >= 0) return 0;
-    if (-lp / 4 > 255) return 255;
-    return -lp / 4;
+    if (-lp / 32 > 255) return 255;
+    return -lp / 32;
   endfunction
 
   task automatic consume_lane(int bank);

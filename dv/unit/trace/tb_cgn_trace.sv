@@ -7,6 +7,7 @@ module tb_cgn_trace;
   import cgn_pkg::*;
 
   localparam int MaxFrames = 1024;
+  localparam int LogProbWidth = 19;
   localparam longint Watchdog = 3_000_000;
   localparam int NumChunks = 40;
 
@@ -34,39 +35,39 @@ module tb_cgn_trace;
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
-  logic                             bp_we;
-  logic                             bp_bank;
-  logic            [FrameWidth-2:0] bp_frame;
-  logic            [         255:0] bp_data;
-  logic                             bp_free_valid;
-  logic                             bp_free_bank;
-  logic                             dd_valid;
-  cgn_lane_start_t                  dd_chunk;
-  logic            [           4:0] dd_best;
-  logic                             dd_ready;
-  logic                             lp_valid;
-  logic                             lp_bank;
-  logic            [FrameWidth-2:0] lp_frame;
-  logic            [           2:0] lp_class;
-  logic            [          15:0] lp_data;
-  logic                             qual_valid;
-  slot_id_t                         qual_slot;
-  logic            [           7:0] qual_index;
-  logic            [           7:0] qual_rsp;
-  logic            [          15:0] ctx_err;
-  logic                             req_valid;
-  cgn_dma_req_t                     req;
-  logic                             req_ready;
-  logic                             wdat_valid;
-  cgn_dma_wdata_t                   wdat;
-  logic                             wdat_ready;
-  logic                             wrsp_valid;
-  cgn_dma_wrsp_t                    wrsp;
-  logic                             wrsp_ready;
-  logic                             bank_free_valid;
-  logic                             bank_free_bank;
-  logic                             done_valid;
-  cgn_lane_done_t                   done;
+  logic                               bp_we;
+  logic                               bp_bank;
+  logic            [  FrameWidth-2:0] bp_frame;
+  logic            [           255:0] bp_data;
+  logic                               bp_free_valid;
+  logic                               bp_free_bank;
+  logic                               dd_valid;
+  cgn_lane_start_t                    dd_chunk;
+  logic            [             4:0] dd_best;
+  logic                               dd_ready;
+  logic                               lp_valid;
+  logic                               lp_bank;
+  logic            [  FrameWidth-2:0] lp_frame;
+  logic            [             2:0] lp_class;
+  logic            [LogProbWidth-1:0] lp_data;
+  logic                               qual_valid;
+  slot_id_t                           qual_slot;
+  logic            [             7:0] qual_index;
+  logic            [             7:0] qual_rsp;
+  logic            [            15:0] ctx_err;
+  logic                               req_valid;
+  cgn_dma_req_t                       req;
+  logic                               req_ready;
+  logic                               wdat_valid;
+  cgn_dma_wdata_t                     wdat;
+  logic                               wdat_ready;
+  logic                               wrsp_valid;
+  cgn_dma_wrsp_t                      wrsp;
+  logic                               wrsp_ready;
+  logic                               bank_free_valid;
+  logic                               bank_free_bank;
+  logic                               done_valid;
+  cgn_lane_done_t                     done;
 
   cgn_trace #(
       .Cfg(CgnDefaultCfg)
@@ -116,7 +117,7 @@ module tb_cgn_trace;
 
   always @(posedge clk) begin
     if (lp_valid) begin
-      lp_data <= 16'(lp_table[lp_bank][lp_frame][lp_class]);
+      lp_data <= LogProbWidth'(lp_table[lp_bank][lp_frame][lp_class]);
     end
     if (qual_valid) begin
       qual_rsp <= qual_table[qual_slot][qual_index];
@@ -207,8 +208,8 @@ module tb_cgn_trace;
 
   function automatic int qual_index_of(int lp);
     if (lp >= 0) return 0;
-    if (-lp / 4 > 255) return 255;
-    return -lp / 4;
+    if (-lp / 32 > 255) return 255;
+    return -lp / 32;
   endfunction
 
   function automatic void check(logic ok, string what);
@@ -252,8 +253,8 @@ module tb_cgn_trace;
         ))
           0: lp_table[bank][f][c] = 0;
           1: lp_table[bank][f][c] = int'($urandom_range(1, 50));
-          2: lp_table[bank][f][c] = -32768;
-          default: lp_table[bank][f][c] = -int'($urandom_range(0, 2000));
+          2: lp_table[bank][f][c] = -262144;
+          default: lp_table[bank][f][c] = -int'($urandom_range(0, 16000));
         endcase
       end
     end
