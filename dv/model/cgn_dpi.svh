@@ -111,7 +111,7 @@ import "DPI-C" function void cgn_model_hash_width(input int width);
 // -----------------------------------------------------------------------------
 // Lane internals
 // -----------------------------------------------------------------------------
-// Back-pointer word and stored log-probabilities (class c at [16c +: 16]) of a frame, and
+// Back-pointer word and stored Q5.13 log-probabilities (class c at [19c +: 19]) of a frame, and
 // the frame period 5N + 7 + 5m of the search, for a prediction or a lane handle.
 import "DPI-C" function void cgn_model_bp_word(
   input int handle,
@@ -121,7 +121,7 @@ import "DPI-C" function void cgn_model_bp_word(
 import "DPI-C" function void cgn_model_logp(
   input int handle,
   input int frame,
-  output bit [79:0] logp
+  output bit [94:0] logp
 );
 import "DPI-C" function int cgn_model_frame_cycles(
   input int handle,

@@ -177,7 +177,7 @@ struct Decode {
   std::vector<uint8_t> quality;
   std::vector<uint8_t> moves;      // one byte per frame, 1 when the frame emitted a base
   std::vector<uint8_t> back;       // [frame][32], back-pointer words
-  std::vector<int32_t> logp;       // [frame][5], log-probabilities in the logit bank
+  std::vector<int32_t> logp;       // [frame][5], Q5.13 log-probabilities in the logit bank
   std::vector<unsigned> survivors; // per frame, survivors the frame started from
   std::vector<unsigned> merges;    // per frame, hash merges in the queue
 };
@@ -188,9 +188,9 @@ void set_hash_width(unsigned width);
 Decode decode_chunk(const std::vector<int16_t>& logits, unsigned frames, unsigned beam,
                     const uint8_t quality_table[256]);
 
-// Q5.10 log-add and log-softmax of one frame, as the lane computes them
+// Q5.13 log-add and log-softmax of one frame (Q5.10 logits in), as the lane computes them
 int32_t log_add(int32_t a, int32_t b);
-int32_t log_add_entry(unsigned index);
+int32_t log_add_entry(unsigned index);  // 0 to 256, 0 past the table
 void log_softmax_q(const int16_t logit[kNumClasses], int32_t logp[kNumClasses]);
 
 // -----------------------------------------------------------------------------

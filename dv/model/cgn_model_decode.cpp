@@ -12,22 +12,26 @@ namespace cgn {
 
 namespace {
 
-constexpr int32_t kLogZero = -32768;
+constexpr int32_t kLogZero = -262144;
+constexpr int32_t kLogMax = 262143;
 constexpr uint64_t kHashPoly = 0x800000300001ull;
 constexpr uint64_t kHashInit = 0x9E3779B97F4Aull;
 unsigned hash_width = 48;
 constexpr unsigned kMaxBeam = 32;
+constexpr unsigned kTableEntries = 257;
+constexpr uint32_t kLogAddSpan = 65536;
 
-int32_t sat(int64_t v) { return int32_t(std::min<int64_t>(32767, std::max<int64_t>(kLogZero, v))); }
+int32_t sat(int64_t v) { return int32_t(std::min<int64_t>(kLogMax, std::max<int64_t>(kLogZero, v))); }
 
+// Entry 256 closes the last interval and is 0 by rule, not by the formula
 const int32_t* logadd_table() {
-  static int32_t table[256];
+  static int32_t table[kTableEntries];
   static bool ready = false;
   if (!ready) {
-    for (int i = 0; i < 256; ++i) {
-      double d = (32.0 * i + 16.0) / 1024.0;
-      table[i] = int32_t(std::floor(1024.0 * std::log(1.0 + std::exp(-d)) + 0.5));
+    for (unsigned j = 0; j < 256; ++j) {
+      table[j] = int32_t(std::floor(8192.0 * std::log1p(std::exp(-double(j) / 32.0)) + 0.5));
     }
+    table[256] = 0;
     ready = true;
   }
   return table;
@@ -43,8 +47,12 @@ int32_t logadd(int32_t a, int32_t b) {
   int32_t lo = std::min(a, b);
   if (lo == kLogZero) return hi;
   uint32_t d = uint32_t(hi - lo);
-  uint32_t index = std::min<uint32_t>(255, d / 32);
-  return sat(int64_t(hi) + logadd_table()[index]);
+  if (d >= kLogAddSpan) return hi;
+  const int32_t* table = logadd_table();
+  uint32_t i = d >> 8;
+  int32_t r = int32_t(d & 255u);
+  int32_t step = ((table[i] - table[i + 1]) * r + 128) >> 8;
+  return sat(int64_t(hi) + table[i] - step);
 }
 
 uint64_t hash_mask() { return (1ull << hash_width) - 1; }
@@ -104,12 +112,14 @@ void set_hash_width(unsigned width) { hash_width = std::max(8u, std::min(48u, wi
 
 int32_t log_add(int32_t a, int32_t b) { return logadd(a, b); }
 
-int32_t log_add_entry(unsigned index) { return logadd_table()[index & 255u]; }
+int32_t log_add_entry(unsigned index) { return index < kTableEntries ? logadd_table()[index] : 0; }
 
 void log_softmax_q(const int16_t logit[kNumClasses], int32_t logp[kNumClasses]) {
-  int32_t norm = logit[0];
-  for (unsigned c = 1; c < kNumClasses; ++c) norm = logadd(norm, logit[c]);
-  for (unsigned c = 0; c < kNumClasses; ++c) logp[c] = sat(int64_t(logit[c]) - norm);
+  int32_t wide[kNumClasses];
+  for (unsigned c = 0; c < kNumClasses; ++c) wide[c] = 8 * int32_t(logit[c]);
+  int32_t norm = wide[0];
+  for (unsigned c = 1; c < kNumClasses; ++c) norm = logadd(norm, wide[c]);
+  for (unsigned c = 0; c < kNumClasses; ++c) logp[c] = sat(int64_t(wide[c]) - norm);
 }
 
 Decode decode_chunk(const std::vector<int16_t>& logits, unsigned frames, unsigned beam,
@@ -216,7 +226,7 @@ Decode decode_chunk(const std::vector<int16_t>& logits, unsigned frames, unsigne
     unsigned c = path[f];
     if (c == 0 || c >= kNumClasses) continue;
     int32_t y = logp[size_t(f) * kNumClasses + c];
-    unsigned index = y >= 0 ? 0 : std::min<unsigned>(255, unsigned(-y) / 4);
+    unsigned index = y >= 0 ? 0 : std::min<unsigned>(255, unsigned(-y) / 32);
     decode.bases.push_back(kBaseChar[c]);
     decode.quality.push_back(quality_table[index]);
     decode.moves[f] = 1;

@@ -131,15 +131,18 @@ void cgn_model_bp_word(int handle, int frame, svBitVecVal* word) {
 }
 
 void cgn_model_logp(int handle, int frame, svBitVecVal* logp) {
-  uint32_t words[3] = {};
+  uint64_t words[2] = {};
   cgn::Prediction* pred = lookup(handle);
   if (pred && frame >= 0 && unsigned(frame) < pred->frames) {
     for (unsigned c = 0; c < cgn::kNumClasses; ++c) {
-      uint32_t value = uint32_t(pred->decode.logp[size_t(frame) * cgn::kNumClasses + c]) & 0xFFFFu;
-      words[(16 * c) / 32] |= value << ((16 * c) % 32);
+      int32_t y = pred->decode.logp[size_t(frame) * cgn::kNumClasses + c];
+      uint64_t value = uint64_t(uint32_t(y) & 0x7FFFFu);
+      unsigned bit = 19 * c;
+      words[bit / 64] |= value << (bit % 64);
+      if (bit % 64 > 45) words[bit / 64 + 1] |= value >> (64 - bit % 64);
     }
   }
-  for (unsigned w = 0; w < 3; ++w) logp[w] = words[w];
+  for (unsigned w = 0; w < 3; ++w) logp[w] = svBitVecVal(words[w / 2] >> (32 * (w % 2)));
 }
 
 int cgn_model_frame_cycles(int handle, int frame) {

@@ -261,11 +261,38 @@ std::vector<int16_t> frames_of(const std::vector<std::vector<double>>& probabili
 }
 
 void test_decoder() {
-  expect_eq(log_add_entry(0), 702, "log-add table entry 0");
-  expect_eq(log_add_entry(243) > 0, 1, "log-add table entry 243 above zero");
-  expect_eq(log_add_entry(244), 0, "log-add table entry 244");
-  expect_eq(log_add(-32768, 100), 100, "log-add with log zero");
-  expect_eq(log_add(0, 0), 702, "log-add of equal values");
+  const int32_t lz = -262144;
+  expect_eq(log_add_entry(0), 5678, "log-add table entry 0");
+  expect_eq(log_add_entry(1), 5551, "log-add table entry 1");
+  expect_eq(log_add_entry(255), 3, "log-add table entry 255");
+  expect_eq(log_add_entry(256), 0, "log-add table entry 256");
+  expect_eq(log_add(lz, 100), 100, "log-add with log zero");
+  expect_eq(log_add(0, 0), 5678, "log-add of equal values");
+  expect_eq(log_add(-5, -5), 5673, "log-add of equal negative values");
+  expect_eq(log_add(0, -300), 5530, "log-add interpolated between entries 1 and 2");
+  expect_eq(log_add(0, -65280), 3, "log-add at entry 255");
+  expect_eq(log_add(1000, 1000 - 65535), 1000, "log-add at the last interpolated step");
+  expect_eq(log_add(0, -65536), 0, "log-add past the table");
+  expect_eq(log_add(262143, 262000), 262143, "log-add saturates");
+
+  // Widened logits: five equal classes, one class at log zero, every class at log zero
+  int32_t y[kNumClasses];
+  const int16_t flat[kNumClasses] = {0, 0, 0, 0, 0};
+  log_softmax_q(flat, y);
+  expect_eq(y[3], -13185, "log-softmax of five equal logits");
+  const int16_t one_lz[kNumClasses] = {-32768, 0, 0, 0, 0};
+  log_softmax_q(one_lz, y);
+  expect_eq(y[0], lz, "log-softmax of a logit at -32768 saturates to log zero");
+  expect_eq(y[1], -11357, "log-softmax of four equal logits");
+
+  // A normalizer below 0 lifts a widened log zero off LZ, since y = sat(w - s) has no exception
+  const int16_t lone[kNumClasses] = {-32768, -100, -32768, -32768, -32768};
+  log_softmax_q(lone, y);
+  expect_eq(y[1], 0, "log-softmax of the only logit above -32768");
+  expect_eq(y[0], -261344, "log-softmax of -32768 with a normalizer of -800");
+  const int16_t all_lz[kNumClasses] = {-32768, -32768, -32768, -32768, -32768};
+  log_softmax_q(all_lz, y);
+  expect_eq(y[2], 0, "log-softmax of five logits at log zero");
 
   uint8_t table[256];
   for (unsigned i = 0; i < 256; ++i) table[i] = uint8_t(i);
@@ -276,9 +303,19 @@ void test_decoder() {
   Decode one = decode_chunk(logits, 2, 1, table);
   expect(one.bases == "A", "width 1 keeps A, observed \"" + one.bases + "\"");
   expect(one.moves == std::vector<uint8_t>({1, 0}), "width 1 moves");
+  // Logits -7074 and -4 (A) give a normalizer of 0, so y = -32 and the index is 1
   int32_t logp[kNumClasses];
   log_softmax_q(&logits[0], logp);
-  expect_eq(one.quality[0], std::min<unsigned>(255, unsigned(-logp[1]) / 4), "quality index of A");
+  expect_eq(logp[1], -32, "log-probability of A");
+  expect_eq(logp[0], -56592, "log-probability of blank");
+  expect_eq(one.quality[0], 1, "quality index of A");
+
+  // A at 0.6: logits -2358 and -523 (A), normalizer 1, y = -4185, index 130
+  Decode middle = decode_chunk(frames_of({{0.1, 0.6, 0.1, 0.1, 0.1}}), 1, 1, table);
+  expect(middle.bases == "A", "width 1 emits A at 0.6, observed \"" + middle.bases + "\"");
+  expect_eq(middle.logp[1], -4185, "log-probability of A at 0.6");
+  expect_eq(middle.logp[0], -18865, "log-probability of blank at 0.1");
+  if (!middle.quality.empty()) expect_eq(middle.quality[0], 130, "quality index of A at 0.6");
 
   // Repeats collapse, and a blank between them splits them
   Decode repeat = decode_chunk(frames_of({{0.01, 0.96, 0.01, 0.01, 0.01},
@@ -364,7 +401,7 @@ void test_builders() {
           int32_t logp[kNumClasses];
           log_softmax_q(&logits[size_t(f) * kNumClasses], logp);
           int32_t best = *std::max_element(logp, logp + kNumClasses);
-          if (std::exp(best / 1024.0) >= 0.9) ++peaked;
+          if (std::exp(best / 8192.0) >= 0.9) ++peaked;
         }
         expect_eq(peaked, pred.frames, name + " peaked frames");
         Decode greedy_width = decode_chunk(logits, pred.frames, 1, image.quality);
@@ -388,8 +425,8 @@ void test_builders() {
           int32_t logp[kNumClasses];
           log_softmax_q(&logits[size_t(f) * kNumClasses], logp);
           std::sort(logp, logp + kNumClasses);
-          if (std::exp(logp[kNumClasses - 1] / 1024.0) >= 0.9) ++confident;
-          if (std::exp(logp[kNumClasses - 2] / 1024.0) >= 0.2) ++competing;
+          if (std::exp(logp[kNumClasses - 1] / 8192.0) >= 0.9) ++confident;
+          if (std::exp(logp[kNumClasses - 2] / 8192.0) >= 0.2) ++competing;
         }
         double frames = double(std::max(1u, pred.frames));
         std::printf("  %s: %.2f of frames confident, %.2f competing\n", name.c_str(),

@@ -22,7 +22,7 @@
 #
 # Gated groups must reach 98 percent each. By default these are the peaked chunks and the
 # chunks of kinds 5 and 6, whose outputs resemble a trained network. The random-weight
-# kinds 0 to 4 give near-uniform outputs on which the Q5.10 search and the float64 search
+# kinds 0 to 4 give near-uniform outputs on which the Q5.13 search and the float64 search
 # often settle on different prefixes of nearly equal probability, so they are reported
 # and not gated. --all gates on all chunks as one group, --gate-kinds sets the kinds.
 

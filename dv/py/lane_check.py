@@ -7,7 +7,7 @@
 # Reads one or more dump directories; a directory that is not itself a dump is searched
 # for dumps below it. Files of a dump directory:
 #
-#   logits.npy   int16 [frames, 5], Q5.10 logits of the final layer
+#   logits.npy   int16 [frames, 5], Q5.10 logits of the final layer, widened to Q5.13 here
 #   model.bin    model image, of which the quality table at offset 1,056 is used
 #   meta.txt     "<key> <value>" lines of the model, of which "beam" is used
 #   result.bin   result area predicted by the C++ model (2,176 bytes, unwritten bytes 0)
@@ -25,7 +25,9 @@ import sys
 
 import numpy as np
 
-LZ = -32768
+LZ = -262144
+TOP = 262143
+LOG_ADD_SPAN = 65536
 MAX_BEAM = 32
 QUAL_OFFSET = 1056
 RESULT_QUAL_OFFSET = 1024
@@ -35,14 +37,14 @@ HASH_POLY = 0x800000300001
 HASH_INIT = 0x9E3779B97F4A
 BASES = "-ACGT"
 
-TABLE = [math.floor(1024.0 * math.log(1.0 + math.exp(-(32 * i + 16) / 1024.0)) + 0.5) for i in range(256)]
+TABLE = [math.floor(8192.0 * math.log(1.0 + math.exp(-j / 32.0)) + 0.5) for j in range(256)] + [0]
 
 
 # -----------------------------------------------------------------------------
-# Q5.10 arithmetic
+# Q5.13 arithmetic
 # -----------------------------------------------------------------------------
 def sat(x):
-    return -32768 if x < -32768 else 32767 if x > 32767 else x
+    return LZ if x < LZ else TOP if x > TOP else x
 
 
 def add(a, y):
@@ -53,7 +55,11 @@ def log_add(a, b):
     high, low = (a, b) if a >= b else (b, a)
     if low == LZ:
         return high
-    return sat(high + TABLE[min(255, (high - low) // 32)])
+    d = high - low
+    if d >= LOG_ADD_SPAN:
+        return high
+    i, r = divmod(d, 256)
+    return sat(high + TABLE[i] - (((TABLE[i] - TABLE[i + 1]) * r + 128) // 256))
 
 
 class Hash:
@@ -82,7 +88,7 @@ def decode(logits, width, hasher):
     words = []
     logps = []
     for frame in logits:
-        values = [int(v) for v in frame]
+        values = [8 * int(v) for v in frame]
         norm = values[0]
         for c in range(1, 5):
             norm = log_add(norm, values[c])
@@ -169,7 +175,7 @@ def result_area(path, logps, quality):
         if cls == 0:
             continue
         y = logps[f][cls]
-        index = 0 if y >= 0 else min(255, (-y) // 4)
+        index = 0 if y >= 0 else min(255, (-y) // 32)
         area[count] = ord(BASES[cls])
         area[RESULT_QUAL_OFFSET + count] = quality[index]
         area[RESULT_MOVE_OFFSET + f // 8] |= 1 << (f % 8)
