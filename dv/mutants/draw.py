@@ -39,6 +39,10 @@ CONTROL = re.compile(r"\bif\b|\bcase\b|state|valid|ready|count|ptr|busy|done|pen
 SKIP = re.compile(r"^\s*(//|`|logic\b|input\b|output\b|localparam\b|parameter\b|typedef\b|module\b|endmodule\b|"
                   r"import\b|function\b|endfunction\b|for\b|end\b|else\b|begin\b|always|assign\s+\w+\s*=\s*'0;|\.)")
 
+# Reset tests and constant loads (mostly reset values) make trivial or equivalent mutants
+RESET = re.compile(r"\bif \(!rst_ni\)")
+CONSTANT = re.compile(r"(<=|=)\s*(\'[01]|\d*\'[bdh][0-9a-fA-F_]+|\d+|[A-Z]\w*)\s*;\s*$")
+
 
 def candidates():
     rows = []
@@ -54,7 +58,7 @@ def candidates():
                     if "endif" in text:
                         in_assert = False
                     continue
-                if SKIP.match(text) or not text.strip():
+                if SKIP.match(text) or RESET.search(text) or CONSTANT.search(text) or not text.strip():
                     continue
                 code = text.split("//")[0]
                 if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
