@@ -11,6 +11,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 UNITS = ["cmd", "mtab", "dma", "sig", "spad", "seq", "mxu", "vpu", "beam", "trace", "regs"]
+HEADER = "# Deliberate test bugs: each row is applied to a copy of rtl/ by dv/mutants/run.py, never to the product\n"
 COLUMNS = ["id", "unit", "class", "file", "line", "operator", "old", "new", "test"]
 
 # Fixed operator list, tried in this order on a drawn line
@@ -88,7 +89,8 @@ def main():
     per_class = int(sys.argv[2]) if len(sys.argv) > 2 else 15
     existing = []
     if TABLE.exists():
-        existing = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+        rows_text = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+        existing = [line.split("\t") for line in rows_text[1:] if line.strip()]
     taken = {(row[3], row[4]) for row in existing}
     pool = [row for row in candidates() if (row[2], str(row[3])) not in taken]
     rows = list(existing)
@@ -106,6 +108,7 @@ def main():
                          test_for(row[0])])
             next_id += 1
     with open(TABLE, "w") as handle:
+        handle.write(HEADER)
         handle.write("\t".join(COLUMNS) + "\n")
         for row in rows:
             handle.write("\t".join(str(field) for field in row) + "\n")

@@ -21,7 +21,7 @@ RUN_LIMIT_S = 900
 
 
 def load(path):
-    lines = path.read_text().splitlines() if path.exists() else []
+    lines = [line for line in (path.read_text().splitlines() if path.exists() else []) if not line.startswith("#")]
     header = lines[0].split("\t") if lines else []
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
