@@ -22,7 +22,7 @@ VRUN       := +verilator+rand+reset+2
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
 # Top-level tests, each run on the small build and, where marked, on the default build
-TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random
+TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random slot_cmds decode
 TOP_TESTS_DEFAULT ?= smoke slot_swap perf
 
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target

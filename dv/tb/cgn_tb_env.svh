@@ -270,6 +270,7 @@ class cgn_tb_env;
       "perf":        test_perf();
       "lanes":       test_lanes();
       "slot_cmds":   test_slot_cmds();
+      "decode":      test_decode();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();

@@ -718,3 +718,24 @@ task automatic test_slot_cmds();
   drain();
   final_checks();
 endtask
+
+// -----------------------------------------------------------------------------
+// decode
+// -----------------------------------------------------------------------------
+task automatic test_decode();
+  cgn_desc_t   descs[$];
+  int unsigned widths[3] = '{1, 8, 32};
+  start();
+  bring_up(0, 6, seed);
+
+  // Basecaller-like chunks at every width, for the float64 agreement check
+  foreach (widths[w]) begin
+    set_shadow(widths[w], 1);
+    descs.delete();
+    for (int i = 0; i < 12; i++) begin
+      descs.push_back(make_desc(0, $urandom_range(max_samples(0), 400), 0));
+    end
+    stream(descs);
+  end
+  final_checks();
+endtask
