@@ -28,7 +28,7 @@ TOP_TESTS_DEFAULT ?= smoke slot_swap perf
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
 KNOWN_FAIL ?=
 
-.PHONY: all lint elab test unit top numpy coverage formal mutants synth pnr clean
+.PHONY: all lint elab test unit top numpy formal mutants clean
 
 all: lint elab test
 
@@ -110,7 +110,7 @@ top: $(BUILD)/top_small/Vtb_top $(BUILD)/top_default/Vtb_top
 	done
 	@grep -h "^TARGET" $(BUILD)/results/*.log || true
 
-numpy:
+numpy: top
 	@mkdir -p $(BUILD)/results
 	@$(PYTHON) dv/py/check_conv.py $(BUILD)/dump > $(BUILD)/results/numpy_conv.log 2>&1; \
 	  echo $$? > $(BUILD)/results/numpy_conv.rc; echo "numpy conv: $$(tail -1 $(BUILD)/results/numpy_conv.log)"
@@ -130,6 +130,12 @@ formal:
 	  grep -h "DONE (" $(BUILD)/formal/$$name.log; \
 	done
 	@echo "formal: every proof passed"
+
+mutants:
+	@$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+
+include dv/cov/cov.mk
+include syn/syn.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -418,8 +418,8 @@ differs) or PROGRAM (a rule is broken).
 * The magic is correct, array_dim equals ArrayDim and layers is 1 to MaxLayers.
 * Every field is in the range of section 7.2, layer 0 has cin = 1, each later layer's cin equals the previous cout,
   and the final layer has cout = 5.
-* A DWPW layer has kernel 1, stride 1, dilation 1 and pad 0 for its pointwise part, and dw_pad is at most
-  (dw_kernel - 1) x dw_dilation.
+* A DWPW layer has kernel 1, stride 1, dilation 1 and pad 0 for its pointwise part, cin of at least ArrayDim, and
+  dw_pad at most (dw_kernel - 1) x dw_dilation.
 * Residual is used only with cout of at least ArrayDim.
 * Region bases are multiples of ArrayDim, and every region, sized for MaxSamples samples, ends at or below the
   staging area (section 8.1).

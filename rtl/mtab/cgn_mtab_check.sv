@@ -103,6 +103,7 @@ module cgn_mtab_check
       if (rec_i.dw_pad > dw_pad_limit) fields_ok = 1'b0;
       if (rec_i.kernel != 4'd1 || rec_i.stride != 3'd1) fields_ok = 1'b0;
       if (rec_i.dilation != 4'd1 || rec_i.pad != '0) fields_ok = 1'b0;
+      if (rec_i.cin < 9'(ArrayDim)) fields_ok = 1'b0;
     end
     if (rec_i.residual && rec_i.cout < 9'(ArrayDim)) fields_ok = 1'b0;
 

@@ -247,6 +247,7 @@ module tb_cgn_mtab;
         if (dk < 1 || dk > 15 || dd < 1 || dd > 8) ok = 1'b0;
         if (rec.dw_pad > (dk - 1) * dd) ok = 1'b0;
         if (k != 1 || s != 1 || d != 1 || p != 0) ok = 1'b0;
+        if (cin < Dim) ok = 1'b0;
       end
       if (rec.residual && cout < Dim) ok = 1'b0;
       if (s < 1) s = 1;

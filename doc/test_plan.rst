@@ -1,0 +1,388 @@
+=========================================
+Caragana-NPU Verification Plan
+=========================================
+
+1 Design
+========
+
+The block is verified at two levels. Each unit has its own self-checking testbench under ``dv/unit/<unit>/``, which
+drives the unit's channels with random gaps and backpressure and compares every output against a reference written
+from the Interface Specification and the Decoder Lanes Specification. The top-level testbench under ``dv/tb/`` runs
+the whole block against a DRAM model, an AXI4-Lite host and a C++ model of the chunk pipeline, and it is run once per
+named test. Properties that need an unbounded proof are checked with SymbiYosys under ``formal/``.
+
+Each rule of the two specifications is listed in section 4 with the test that checks it and the cover point that
+shows the test reached the case. A rule counts as verified only when its test passes and its cover point is hit in
+the same regression.
+
+2 Tests
+=======
+
+2.1 Unit testbenches
+--------------------
+
+The unit testbenches are listed in the following table. Each is built from its ``files.f`` with the top module
+``tb_cgn_<name>``, ends with the line ``<N> passed, <M> failed`` and exits non-zero on any failure.
+
+===========  =============================================  ===========================================================
+Name         Testbench                                      Scope
+===========  =============================================  ===========================================================
+``beam``     ``dv/unit/beam/tb_cgn_beam.sv``                Back-pointer words, log-probabilities and frame period
+                                                            against the C++ reference decoder, both hash widths
+``trace``    ``dv/unit/beam/tb_cgn_trace.sv``               Traceback, result area writes, statuses and bank releases
+``cmd``      ``dv/unit/cmd/tb_cgn_cmd.sv``                  Rings, dispatch checks, reorder buffer, completions, halt
+``dma``      ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing
+``mtab``     ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads
+``mxu``      ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums at both array sizes, passes and backpressure
+``regs``     ``dv/unit/regs/tb_cgn_regs.sv``                Register map, access rules, events, counters, slot commands
+``seq``      ``dv/unit/seq/tb_cgn_seq.sv``                  Loop nest, window and pass commands, depthwise ordering
+``sig``      ``dv/unit/sig/tb_cgn_sig.sv``                  Median, MAD, scale, INT8 input and reports
+``spad``     ``dv/unit/spad/tb_cgn_spad.sv``                Window reads, port arbitration and data integrity
+``vpu``      ``dv/unit/vpu/tb_cgn_vpu.sv``                  Requantization, activation, residual, depthwise, logits
+===========  =============================================  ===========================================================
+
+2.2 Top-level tests
+-------------------
+
+The top-level tests are selected with ``+test=<name>`` on ``tb_top``. The small build uses the place-and-route
+configuration and the default build uses the default configuration. They are listed in the following table.
+
+================  ===============  ============================================================================
+Test              Build            Scope
+================  ===============  ============================================================================
+``smoke``         small, default   One chunk through the whole block
+``reject``        small            Register access rules and dispatch checks with every failing status
+``mad_floor``     small            Chunks whose MAD is below the floor
+``two_slots``     small            Chunks alternating between two loaded slots
+``cpl_error``     small            Failed completion write, halt and retry
+``bus_error``     small            Failed sample, weight and result traffic
+``retire_busy``   small            RETIRE and ERASE while chunks hold references
+``lanes``         small            Both decoder lanes in use at once
+``reset``         small            Reset with chunks and AXI traffic in flight, then a full re-run
+``random``        small            Random descriptors, register writes and DRAM latency
+``slot_swap``     default          Load and verify of one slot while another runs, activation latency
+``perf``          default          Array utilization on the reference network
+================  ===============  ============================================================================
+
+3 Coverage Closure
+==================
+
+3.1 Goals
+---------
+
+Line and branch coverage are collected with Verilator (``--coverage-line --coverage-user``) from every unit
+testbench and every top-level test, merged, and reported for each file under ``rtl/``. Testbench code is not counted.
+The goals are given in the following table.
+
+=============================================  ===============
+Measure                                        Goal
+=============================================  ===============
+Line coverage of ``rtl/``, all units merged    >= 90 %
+Branch coverage of ``rtl/``, all units merged  >= 90 %
+Cover points of section 4                      every one hit
+Design files with logic that no run reaches    none
+=============================================  ===============
+
+A line counts as hit when any coverage point whose span contains it was reached in any instance of any run. A branch
+is one arm of an ``if`` or a conditional operator as Verilator instruments it. Arms of ``case`` statements are
+counted as lines.
+
+3.2 Running
+-----------
+
+``make coverage`` builds every testbench with coverage, at most two builds at a time, runs the unit tests and the
+top-level tests of the ``top`` target, merges the data and writes the report. The outputs in ``build/cov/`` are given
+in the following table.
+
+===================  ==========================================================================
+File                 Contents
+===================  ==========================================================================
+``report.txt``       Runs, totals, units, files, exclusions, cover points, largest holes, result
+``uncovered.txt``    Every uncovered line and branch, one per line
+``excluded.txt``     Every excluded line and branch with the exclusion that removed it
+``merged.dat``       Merged Verilator coverage data
+``merged.info``      The same data in lcov format, for ``genhtml``
+``runs.txt``         Exit code, coverage data and result line of each run
+===================  ==========================================================================
+
+The target fails when a goal of section 3.1 is missed. Note that a run that ends in ``$fatal`` writes no coverage
+data, so a failing test lowers the totals instead of hiding behind them. A testbench that does not build is listed in
+``runs.txt``, and the files only it reaches then show as not simulated.
+
+3.3 Exclusions
+--------------
+
+Points are removed only through ``dv/cov/exclusions.txt``, where each entry names a file pattern, a selector and the
+reason. The report gives the number of lines and branches that each entry removed. The classes in use are given in
+the following table.
+
+==================================  =================================================================================
+Class                               Reason
+==================================  =================================================================================
+`` `ifndef SYNTHESIS`` regions      Assertion and cover code, not part of the netlist
+Uncounted points                    Verilator registers the point but folds its increment away, mostly case arms and
+                                    branches inside functions, so no test can reach it. Such a point is found from
+                                    the generated C++ of every coverage build, never by hand.
+State machine default arms          A ``default`` arm that only returns the state register to idle, reachable only
+                                    from an encoding the register is never given
+Full case default                   The log-add table lists all 256 values of its index
+==================================  =================================================================================
+
+An exclusion by line number is allowed but must be checked again whenever its file changes.
+
+3.4 Cover points
+----------------
+
+The cover points are ``cover property`` statements in the bind files ``dv/cov/cgn_cov_<name>.sv``, each bound to
+the RTL module ``cgn_<name>``, so neither the RTL nor the testbenches are changed. A bind file is compiled into every
+build that contains its module. The top-level cover points are
+bound to ``cgn_top`` and can be hit only by the top-level tests. A point is hit when its count in the merged data is
+above zero.
+
+4 Features
+==========
+
+4.1 Register port
+-----------------
+
+The register rules of Interface Specification section 4 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Unmapped, read-only and partial-strobe writes fail   ``regs``, ``reject``         ``cp_reg_write_slverr``
+Unmapped read returns SLVERR and data 0              ``regs``, ``reject``         ``cp_reg_read_slverr``
+Read and write in one cycle, write first             ``regs``                     ``cp_reg_read_write_same_cycle``
+Event and its W1C clear in one cycle, flag stays     ``regs``                     ``cp_reg_event_clear_collide``
+Counter increment and clear in one cycle             ``regs``                     ``cp_reg_counter_clear_collide``
+COMMIT moves staged values to active                 ``regs``, ``reject``         ``cp_reg_commit``
+irq_o follows the enabled flags                      ``regs``, ``smoke``          ``cp_reg_irq``, ``cp_top_irq``
+FATAL raised on a failed completion write            ``regs``, ``cpl_error``      ``cp_reg_fatal``
+ENABLE 0 to 1 clears HALTED                          ``regs``, ``cpl_error``      ``cp_reg_halt_cleared``
+Clearing ENABLE stops dispatch                       ``regs``, ``cmd``            ``cp_reg_disable``
+===================================================  ===========================  ===================================
+
+4.2 Rings and completions
+-------------------------
+
+The rules of Interface Specification section 5 and the command unit are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Completion written with each status                  ``cmd``, ``reject``          ``cp_cmd_status_ok``,
+                                                                                  ``cp_cmd_status_slot``,
+                                                                                  ``cp_cmd_status_param``,
+                                                                                  ``cp_cmd_status_bus``,
+                                                                                  ``cp_cmd_status_desc``
+Floor flag in the completion                         ``mad_floor``                ``cp_cmd_floor_flag``
+Phase toggles when CQ_TAIL wraps                     ``cmd``                      ``cp_cmd_phase_zero``
+SQ_HEAD wraps to zero                                ``cmd``                      ``cp_cmd_sq_wrap``
+No completion written while the ring is full         ``cmd``                      ``cp_cmd_cq_full``
+Halt on a failed completion write                    ``cmd``, ``cpl_error``       ``cp_cmd_halt``
+Retry of the same completion after the halt          ``cmd``, ``cpl_error``       ``cp_cmd_halt_retry``
+Chunks in flight complete after ENABLE is cleared    ``cmd``                      ``cp_cmd_disable_in_flight``
+Context table full stops fetch                       ``cmd``                      ``cp_cmd_context_full``
+Dispatch waits for the normalizer                    ``cmd``                      ``cp_cmd_chunk_stall``
+Both lanes finish in the same cycle                  ``cmd``                      ``cp_cmd_lanes_done_together``
+A lane request waits for a free bank                 ``cmd``                      ``cp_cmd_lane_wait``
+===================================================  ===========================  ===================================
+
+4.3 Dispatch and errors
+-----------------------
+
+The dispatch checks of Interface Specification section 6 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+A chunk that passes takes a slot reference           ``cmd``, ``smoke``           ``cp_cmd_dispatch``
+Bus error on a chunk's traffic gives status BUS      ``cmd``, ``bus_error``       ``cp_cmd_chunk_bus_error``,
+                                                                                  ``cp_dma_chunk_bus_error``
+Sample read error reaches the normalizer             ``sig``, ``bus_error``       ``cp_sig_sample_error``
+Result write error ends the lane's writes            ``trace``                    ``cp_trace_write_error``
+Snapshot at dispatch, COMMIT in the same cycle       ``random``                   ``cp_reg_commit``
+===================================================  ===========================  ===================================
+
+4.4 Model slots
+---------------
+
+The slot commands and VERIFY rules of Interface Specification section 7 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Command result OK                                    ``mtab``                     ``cp_mtab_cmd_ok``
+Command result REFUSED                               ``mtab``, ``reject``         ``cp_mtab_cmd_refused``
+Command result BUSY                                  ``mtab``                     ``cp_mtab_cmd_busy``
+Command result RANGE                                 ``mtab``                     ``cp_mtab_cmd_range``
+LOAD or VERIFY ends OK                               ``mtab``                     ``cp_mtab_load_ok``
+LOAD ends BUS                                        ``mtab``                     ``cp_mtab_load_bus``
+VERIFY ends CRC                                      ``mtab``                     ``cp_mtab_verify_crc``
+VERIFY ends PROGRAM                                  ``mtab``                     ``cp_mtab_verify_program``
+ERASE during LOAD or VERIFY aborts it                ``mtab``                     ``cp_mtab_erase_while_loading``,
+                                                                                  ``cp_mtab_erase_aborts``
+RETIRE waits for references                          ``mtab``, ``retire_busy``    ``cp_mtab_retire_with_refs``
+SLOT_EMPTY raised                                    ``mtab``                     ``cp_mtab_slot_empty_event``
+Reference taken and released in one cycle            ``mtab``                     ``cp_mtab_acquire_release``
+Slot command and dispatch on one slot                ``mtab``                     ``cp_mtab_cmd_with_dispatch``,
+                                                                                  ``cp_top_dispatch_with_slot_cmd``
+Load of one slot while another runs                  ``slot_swap``                ``cp_top_load_while_running``
+===================================================  ===========================  ===================================
+
+4.5 DMA and AXI
+---------------
+
+The AXI4 master rules of Interface Specification section 2 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+At most 16 reads outstanding, limit reached          ``dma``                      ``cp_dma_reads_max``
+At most 8 writes outstanding, limit reached          ``dma``                      ``cp_dma_writes_max``
+At most 4 model load bursts outstanding              ``dma``                      ``cp_dma_loads_max``
+No read burst crosses 4 KiB                          ``dma``                      ``cp_dma_read_ends_at_4k``
+No write burst crosses 4 KiB                         ``dma``                      ``cp_dma_write_ends_at_4k``
+Read data interleaved across IDs                     ``dma``                      ``cp_dma_read_interleave``
+SLVERR or DECERR on a read                           ``dma``                      ``cp_dma_read_error``
+SLVERR or DECERR on a write                          ``dma``                      ``cp_dma_write_error``
+Write data held under backpressure                   ``dma``                      ``cp_dma_w_stall``
+Completion write ahead of result writes              ``dma``                      ``cp_dma_cpl_with_results``
+Lanes' result writes take turns                      ``dma``, ``lanes``           ``cp_dma_results_both_lanes``
+===================================================  ===========================  ===================================
+
+4.6 Normalization
+-----------------
+
+The rules of Interface Specification section 8.4 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Chunk of one sample                                  ``sig``                      ``cp_sig_one_sample``
+Chunk of two samples (lower median)                  ``sig``                      ``cp_sig_two_samples``
+Chunk of MaxSamples samples                          ``sig``                      ``cp_sig_max_samples``
+MAD below the floor                                  ``sig``, ``mad_floor``       ``cp_sig_floor_hit``
+MAD of zero                                          ``sig``                      ``cp_sig_mad_zero``
+Saturated samples counted                            ``sig``                      ``cp_sig_saturation``
+INT8 input held until the sequencer takes it         ``sig``                      ``cp_sig_input_stall``
+===================================================  ===========================  ===================================
+
+4.7 Scratchpad and sequencer
+----------------------------
+
+The rules of Interface Specification sections 8.1 and 8.2 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Pointwise write port held off                        ``spad``                     ``cp_spad_pw_stall``
+Residual read port held off                          ``spad``                     ``cp_spad_rr_stall``
+Depthwise port held off                              ``spad``                     ``cp_spad_dw_stall``
+Normalizer port held off                             ``spad``                     ``cp_spad_sg_stall``
+Four request ports active in one cycle               ``spad``                     ``cp_spad_four_ports``
+Window output under backpressure                     ``spad``                     ``cp_spad_window_stall``
+Window command waits                                 ``spad``                     ``cp_spad_window_cmd_wait``
+Layer with ReLU                                      ``seq``                      ``cp_seq_act_relu``
+Layer with the activation table                      ``seq``                      ``cp_seq_act_table``
+Layer with residual                                  ``seq``                      ``cp_seq_residual``
+DWPW layer                                           ``seq``                      ``cp_seq_dwpw``
+Strided layer on the array                           ``seq``, ``perf``            ``cp_seq_strided``
+Pointwise layer on the array                         ``seq``, ``perf``            ``cp_seq_pointwise``
+Pointwise pass waits for depthwise output            ``seq``                      ``cp_seq_dw_wait``
+Final layer waits for a free lane                    ``seq``                      ``cp_seq_lane_wait``
+Pass between the first and the last of a sum         ``seq``                      ``cp_seq_pass_middle``
+===================================================  ===========================  ===================================
+
+4.8 Array and vector unit
+-------------------------
+
+The rules of Interface Specification sections 8.2 and 8.3 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Sum of one pass                                      ``mxu``                      ``cp_mxu_single_pass``
+Sum accumulated over passes                          ``mxu``                      ``cp_mxu_accumulate``
+Time block of AccDepth steps                         ``mxu``                      ``cp_mxu_full_block``
+Time block of one step                               ``mxu``                      ``cp_mxu_one_step``
+Vector input held off                                ``mxu``                      ``cp_mxu_vector_stall``
+Tile row held off                                    ``mxu``                      ``cp_mxu_tile_stall``
+Sum output under backpressure                        ``mxu``                      ``cp_mxu_sum_stall``
+Requantization without activation                    ``vpu``                      ``cp_vpu_act_none``
+ReLU                                                 ``vpu``                      ``cp_vpu_act_relu``
+Activation table                                     ``vpu``                      ``cp_vpu_act_table``
+Residual add                                         ``vpu``                      ``cp_vpu_residual``
+Final layer logits, sat16                            ``vpu``                      ``cp_vpu_final_layer``
+Depthwise convolution                                ``vpu``                      ``cp_vpu_depthwise``
+Parameter block load                                 ``vpu``                      ``cp_vpu_param_load``
+Logits to lane 1, bank 1                             ``vpu``                      ``cp_vpu_logit_lane1_bank1``
+Sum input held off                                   ``vpu``                      ``cp_vpu_sum_stall``
+Output write held off                                ``vpu``                      ``cp_vpu_write_stall``
+===================================================  ===========================  ===================================
+
+4.9 Beam unit
+-------------
+
+The rules of Decoder Lanes Specification sections 2 to 4 are checked as in the following table. The back-pointer
+words and the frame period are compared for every frame, so the numeric rules of sections 2 and 3 are covered by
+every chunk.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Width 1                                              ``beam``                     ``cp_beam_width_one``
+Width MaxBeam                                        ``beam``                     ``cp_beam_width_max``
+Width 0 or above MaxBeam is clamped                  ``beam``                     ``cp_beam_width_clamped``
+Chunk of zero frames reports done at once            ``beam``                     ``cp_beam_zero_frames``
+Chunk of MaxFrames frames                            ``beam``                     ``cp_beam_max_frames``
+Start waits for a free back-pointer bank             ``beam``                     ``cp_beam_start_wait``
+dec_done held until accepted                         ``beam``                     ``cp_beam_done_stall``
+Back-pointer bank freed by the trace unit            ``beam``                     ``cp_beam_bank_freed``
+Queue merge on equal hashes                          ``beam`` (8-bit hash)        ``cp_queue_merge``
+Candidate offered to a full queue                    ``beam``                     ``cp_queue_offer_when_full``
+Queue holds MaxBeam entries                          ``beam``                     ``cp_queue_full_at_max``
+Both lanes decoding                                  ``lanes``                    ``cp_top_lane1_start``,
+                                                                                  ``cp_top_lanes_overlap``
+===================================================  ===========================  ===================================
+
+4.10 Trace unit
+---------------
+
+The rules of Decoder Lanes Specification section 5 are checked as in the following table.
+
+===================================================  ===========================  ===================================
+Rule                                                 Checked by                   Cover point
+===================================================  ===========================  ===================================
+Bases, qualities and moves written, status OK        ``trace``                    ``cp_trace_ok``
+Frames without a base, moves only                    ``trace``                    ``cp_trace_no_bases``
+Zero frames, no request issued                       ``trace``                    ``cp_trace_zero_frames``
+MaxFrames frames                                     ``trace``                    ``cp_trace_max_frames``
+Status BUS from a context error or a failed write    ``trace``                    ``cp_trace_bus_status``
+Data beats under backpressure                        ``trace``                    ``cp_trace_data_stall``
+Request under backpressure                           ``trace``                    ``cp_trace_request_stall``
+Logit bank freed                                     ``trace``                    ``cp_trace_bank_free``
+===================================================  ===========================  ===================================
+
+4.11 Reset and performance
+--------------------------
+
+Reset (Interface Specification section 10) is checked by the ``reset`` test, which resets the block with chunks and
+AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents. The ``dma``, ``seq`` and ``sig``
+unit testbenches also reset their unit in mid-traffic. The performance targets of Interface Specification section 12 are measured by the ``perf`` and
+``slot_swap`` tests and by the beam unit testbench, which compares each frame period exactly. These are measured
+values, not cover points, and each test fails when its limit is missed.
+
+4.12 Formal proofs
+------------------
+
+The properties proved with SymbiYosys are listed in the following table. They are run by ``make formal`` and are not
+part of the coverage totals.
+
+===============================================  ==================================================================
+Proof                                            Property
+===============================================  ==================================================================
+``formal/beam/cgn_beam_queue.sby``               Queue sorted, unique hashes, merge bookkeeping
+``formal/beam/cgn_beam_queue_cover.sby``         Reachability of the queue's merge and drop cases
+``formal/mtab/refs.sby``                         Slot reference counts
+===============================================  ==================================================================
