@@ -101,7 +101,7 @@ Unmapped offset                             SLVERR, read data 0
 Write to a read-only register               SLVERR, no effect
 Read of a write-only register               OKAY, data 0
 Write with WSTRB other than 0xF             SLVERR, no effect
-Write of an illegal value (noted per field) SLVERR, no effect
+Write of a value a field does not allow     SLVERR, no effect
 ==========================================  ====================================================
 
 A read and a write that arrive in the same cycle are served write first, so the read returns the value after the
@@ -507,7 +507,7 @@ Q5.10 value, and ignores activation and residual. Its five channels are blank, A
 For a chunk of n samples x_0 to x_(n-1), the block computes the following values.
 
 * m, the lower median, is the element of rank floor((n - 1) / 2), counting from 0, of the sorted samples.
-* a_i = |x_i - m|, and the MAD is the element of rank floor((n - 1) / 2) of the sorted a_i.
+* a_i is the absolute value of x_i - m, and the MAD is the element of rank floor((n - 1) / 2) of the sorted a_i.
 * d = max(MAD, MAD floor). The completion's floor flag is set when MAD is below the floor.
 * R = floor(2^24 / d) and S = floor(input_scale x R / 2^16).
 * y_i = sat8(rhaz((x_i - m) x S, 16)), and the saturation count is the number of samples changed by the clamp.

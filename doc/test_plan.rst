@@ -29,7 +29,7 @@ Name         Testbench                                      Scope
 ===========  =============================================  ===========================================================
 ``beam``     ``dv/unit/beam/tb_cgn_beam.sv``                Back-pointer words, log-probabilities and frame period
                                                             against the C++ reference decoder, both hash widths
-``trace``    ``dv/unit/beam/tb_cgn_trace.sv``               Traceback, result area writes, statuses and bank releases
+``trace``    ``dv/unit/trace/tb_cgn_trace.sv``              Traceback, result area writes, statuses and bank releases
 ``cmd``      ``dv/unit/cmd/tb_cgn_cmd.sv``                  Rings, dispatch checks, reorder buffer, completions, halt
 ``dma``      ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing
 ``mtab``     ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads
