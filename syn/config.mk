@@ -1,0 +1,76 @@
+# =============================================================================
+# config.mk
+# OpenROAD flow configuration for one unit
+# =============================================================================
+
+SYN_DIR  := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+CGN_ROOT := $(abspath $(SYN_DIR)/..)
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+UNIT     ?= cgn_regs
+CGN_VARIANT ?= pnr
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export WORK_HOME      ?= $(CGN_ROOT)/build/pnr/$(UNIT)
+
+CGN_FILES := $(shell python3 $(SYN_DIR)/flist.py --root $(CGN_ROOT) rtl/cgn_top.f)
+CGN_INCS  := $(shell python3 $(SYN_DIR)/flist.py --root $(CGN_ROOT) --incdirs rtl/cgn_top.f)
+
+export VERILOG_FILES = $(CGN_FILES) \
+                       $(CGN_ROOT)/rtl/lib/cgn_ram_1p_asap7.sv \
+                       $(CGN_ROOT)/rtl/lib/cgn_ram_1r1w_asap7.sv \
+                       $(CGN_ROOT)/rtl/lib/cgn_asap7_macros.sv
+export VERILOG_INCLUDE_DIRS = $(CGN_INCS)
+
+# The full-size run keeps the default configuration and only maps memories
+ifeq ($(CGN_VARIANT),full)
+export VERILOG_DEFINES = -D SYNTHESIS -D CGN_ASAP7_MACROS
+else
+export VERILOG_DEFINES = -D SYNTHESIS -D CGN_ASAP7_MACROS -D CGN_PNR_BUILD
+endif
+
+# Units whose Cfg default still names another configuration are forced onto the build one
+ifneq ($(filter $(UNIT),cgn_top cgn_top_pnr),$(UNIT))
+export VERILOG_TOP_PARAMS = Cfg cgn_pkg::CgnBuildCfg
+endif
+
+export SDC_FILE = $(SYN_DIR)/constraints.sdc
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# -----------------------------------------------------------------------------
+# Corners and macros
+# -----------------------------------------------------------------------------
+CGN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+             fakeram7_256x34 fakeram7_2048x39 fakeram7_64x21 fakeram7_64x25 \
+             fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+
+export ADDITIONAL_LEFS = $(foreach m,$(CGN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(CGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN      ?= 2
+export PLACE_DENSITY    ?= 0.60
+
+export NUM_CORES ?= $(shell nproc)

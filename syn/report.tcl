@@ -1,0 +1,140 @@
+# =============================================================================
+# report.tcl
+# Cell, area and setup summary of one flow stage
+# =============================================================================
+
+source $::env(SCRIPTS_DIR)/load.tcl
+
+set stage    $::env(CGN_STAGE)
+set out_file $::env(CGN_REPORT)
+
+load_design $stage.odb $stage.sdc
+
+# -----------------------------------------------------------------------------
+# Path helpers
+# -----------------------------------------------------------------------------
+# Logic levels count the cells a path passes through, not the launching flop
+proc path_levels { path_end } {
+  set levels 0
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if { [get_property $pin direction] == "output" && ![get_property $pin is_port] } {
+      incr levels
+    }
+  }
+  if { ![get_property [get_property $path_end startpoint] is_port] } {
+    incr levels -1
+  }
+  return [expr { max($levels, 0) }]
+}
+
+proc pin_or_port_name { pin } {
+  return [get_full_name $pin]
+}
+
+proc describe_path { label path_ends } {
+  if { [llength $path_ends] == 0 } {
+    return [format "%-22s none" $label]
+  }
+  set path_end [lindex $path_ends 0]
+  return [format "%-22s %9.1f ps  levels %3d  %s -> %s" $label \
+    [get_property $path_end slack] [path_levels $path_end] \
+    [pin_or_port_name [get_property $path_end startpoint]] \
+    [pin_or_port_name [get_property $path_end endpoint]]]
+}
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+set block     [ord::get_db_block]
+set num_cells 0
+set num_macros 0
+set num_flops 0
+set area      0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set inst_area [expr { [$master getWidth] * [$master getHeight] / 1e6 }]
+  set area [expr { $area + $inst_area }]
+  if { [string match {TAPCELL*} [$master getName]] || [string match {FILLER*} [$master getName]] } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr num_macros
+    set macro_area [expr { $macro_area + $inst_area }]
+  } else {
+    incr num_cells
+  }
+}
+set num_flops [llength [all_registers -cells]]
+
+# The reset net is unbuffered until placement, so paths from rst_ni are
+# reported apart from the data paths. The false path below is set in this
+# report only, never in the constraints.
+set data_ends [concat [all_registers -data_pins] [all_outputs]]
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    foreach pin [get_pins -of_objects [get_cells [$inst getName]] -filter "direction == input"] {
+      lappend data_ends $pin
+    }
+  }
+}
+set reset_ports [get_ports -quiet rst_ni]
+
+# Internal paths start at a register or macro clock pin
+set internal_starts [all_registers -clock_pins]
+foreach inst [$block getInsts] {
+  if { [[$inst getMaster] isBlock] } {
+    foreach pin [get_pins -of_objects [get_cells [$inst getName]] -filter "is_clock == 1"] {
+      lappend internal_starts $pin
+    }
+  }
+}
+
+set fh [open $out_file w]
+puts $fh [format "%-22s %s" "Design" $::env(DESIGN_NAME)]
+puts $fh [format "%-22s %s" "Stage" $stage]
+puts $fh [format "%-22s %d" "Standard cells" $num_cells]
+puts $fh [format "%-22s %d" "Registers" $num_flops]
+puts $fh [format "%-22s %d" "Macros" $num_macros]
+puts $fh [format "%-22s %.1f um2" "Cell area" [expr { $area - $macro_area }]]
+puts $fh [format "%-22s %.1f um2" "Macro area" $macro_area]
+
+set lines {}
+foreach name $::env(CORNERS) {
+  if { [llength $reset_ports] > 0 } {
+    dict lappend lines $name [describe_path "  Setup, from rst_ni" \
+      [find_timing_paths -path_delay max -corner $name -from $reset_ports -group_path_count 1]]
+  }
+}
+if { [llength $reset_ports] > 0 } {
+  set_false_path -from $reset_ports
+}
+foreach name $::env(CORNERS) {
+  dict lappend lines $name [describe_path "  Setup, data" \
+    [find_timing_paths -path_delay max -corner $name -to $data_ends -group_path_count 1]]
+  dict lappend lines $name [describe_path "  Setup, internal" \
+    [find_timing_paths -path_delay max -corner $name -from $internal_starts -to $data_ends \
+      -group_path_count 1]]
+  dict lappend lines $name [describe_path "  Hold, data" \
+    [find_timing_paths -path_delay min -corner $name -to $data_ends -group_path_count 1]]
+  dict lappend lines $name [format "%-22s %d" "  Setup, failing ends" \
+    [llength [find_timing_paths -path_delay max -corner $name -to $data_ends -slack_max 0 \
+      -endpoint_path_count 1 -group_path_count 100000]]]
+}
+dict for {name corner_lines} $lines {
+  puts $fh ""
+  puts $fh "Corner $name"
+  foreach line $corner_lines {
+    puts $fh $line
+  }
+}
+close $fh
+
+# Full worst paths beside the summary
+report_checks -path_delay max -corner WC -to $data_ends -group_path_count 5 -fields {fanout cap slew} \
+  > [file rootname $out_file]_setup_wc.txt
+report_checks -path_delay min -corner BC -to $data_ends -group_path_count 5 \
+  > [file rootname $out_file]_hold_bc.txt
+
+puts [exec cat $out_file]
