@@ -28,7 +28,7 @@ TOP_TESTS_DEFAULT ?= smoke slot_swap perf
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
 KNOWN_FAIL ?=
 
-.PHONY: all lint elab test unit top numpy formal mutants clean
+.PHONY: all lint elab test unit top numpy selftest formal mutants clean
 
 all: lint elab test
 
@@ -61,7 +61,7 @@ elab:
 # -----------------------------------------------------------------------------
 # Tests
 # -----------------------------------------------------------------------------
-test: unit top numpy
+test: unit top numpy selftest
 	@$(PYTHON) dv/summary.py $(BUILD)/results $(KNOWN_FAIL)
 
 define unit_rule
@@ -109,6 +109,19 @@ top: $(BUILD)/top_small/Vtb_top $(BUILD)/top_default/Vtb_top
 	  echo "top default $$t: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/default_$$t.log | tail -1)"; \
 	done
 	@grep -h "^TARGET" $(BUILD)/results/*.log || true
+
+MODEL_SRC := $(wildcard dv/model/cgn_model_*.cpp dv/model/*.h)
+
+$(BUILD)/model/model_selftest: $(MODEL_SRC) dv/model/model_selftest.cpp
+	@mkdir -p $(dir $@)
+	g++ -std=c++17 -O2 -DCGN_MODEL_SELFTEST -Idv/model $(filter-out dv/model/cgn_model_dpi.cpp,$(wildcard dv/model/cgn_model_*.cpp)) \
+	  dv/model/model_selftest.cpp -o $@
+
+selftest: $(BUILD)/model/model_selftest
+	@mkdir -p $(BUILD)/results
+	@$(BUILD)/model/model_selftest > $(BUILD)/results/model_selftest.log 2>&1; \
+	  echo $$? > $(BUILD)/results/model_selftest.rc; \
+	  echo "model selftest: $$(tail -1 $(BUILD)/results/model_selftest.log)"
 
 numpy: top
 	@mkdir -p $(BUILD)/results

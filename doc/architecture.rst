@@ -131,7 +131,9 @@ The final layer instead saturates to 16-bit Q5.10 logits and writes them to the 
 5 Decoder Lanes
 ===============
 
-Each lane computes log-probabilities in Q5.10 and runs a prefix beam search of run-time width 1 to 32. For each
+Each lane takes the head's Q5.10 logits, computes log-probabilities in Q5.13 with an interpolated table log-add, and
+runs a prefix beam search of run-time width 1 to 32. The extra fraction bits keep the fixed-point search within a
+near-tie of a float64 search on basecaller-like output. For each
 survivor in rank order it generates five candidates. Two candidates of one frame can share a prefix only when one
 survivor is another extended by one base, so this case is found when survivors form and folded into one candidate in
 the generator, ahead of the queue. The queue then takes one candidate per cycle and inserts it in score order with

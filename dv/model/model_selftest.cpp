@@ -332,6 +332,21 @@ void test_decoder() {
                               2, 8, table);
   expect(blank.bases.empty(), "all-blank chunk gives no bases");
 
+  // A base first emitted by the extension at frame 10 is traced to frame 10, not to frame 0,
+  // because the fold takes the back-pointer of the larger contribution
+  std::vector<std::vector<double>> fold_frames(14, {0.96, 0.01, 0.01, 0.01, 0.01});
+  fold_frames[10] = {0.01, 0.96, 0.01, 0.01, 0.01};
+  Decode fold = decode_chunk(frames_of(fold_frames), 14, 32, table);
+  std::vector<uint8_t> fold_moves(14, 0);
+  fold_moves[10] = 1;
+  expect(fold.bases == "A", "fold case bases, observed \"" + fold.bases + "\"");
+  expect(fold.moves == fold_moves, "fold case moves only at frame 10");
+  if (!fold.quality.empty()) {
+    const int32_t y_a = fold.logp[10 * kNumClasses + 1];
+    expect_eq(fold.quality[0], y_a >= 0 ? 0 : std::min(255, -y_a / 32), "fold case quality from frame 10");
+    expect(y_a > -1024, "fold case quality taken from a confident frame");
+  }
+
   // Two paths to "C" beat the single best path "A" at width 4
   Decode merge = decode_chunk(frames_of({{0.35, 0.0, 0.25, 0.0, 0.4},
                                          {0.35, 0.0, 0.25, 0.0, 0.4}}),

@@ -20,6 +20,7 @@ module tb_cgn_beam;
   localparam int KindBlank = 2;
   localparam int KindRepeat = 3;
   localparam int KindExtreme = 4;
+  localparam int KindFold = 5;
 
   import "DPI-C" function void beam_ref_set_logit(
     input int frame,
@@ -341,6 +342,16 @@ module tb_cgn_beam;
         for (int f = 0; f < frames; f++) begin
           path.push_back(0);
         end
+      end
+      KindFold: begin
+        // Blank at 0.96 and each base at 0.01, then A at 0.96 in frame 10: the base
+        // must be traced to frame 10 through the folded extension
+        for (int f = 0; f < frames; f++) begin
+          for (int c = 0; c < NumClasses; c++) begin
+            logits[f][c] = (c == ((f == 10) ? 1 : 0)) ? 4673 : 0;
+          end
+        end
+        if (frames > 10) gen_bases.push_back(1);
       end
       default: begin
         // Runs of one base, split by runs of blank, often repeating the base
@@ -865,6 +876,7 @@ module tb_cgn_beam;
       spec(KindPeaked, 257, 1),
       spec(KindBlank, 40, 4),
       spec(KindRepeat, 500, 32),
+      spec(KindFold, 14, 32),
       spec(KindRandom, 1, 2),
       spec(KindRandom, 0, 8),
       spec(KindRandom, 1024, 3),

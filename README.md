@@ -67,3 +67,78 @@ The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 
 | `make pnr`      | OpenROAD flow of one unit (`UNIT=cgn_regs`) at the place-and-route size           |
 
 CI runs `.ci/run`, which installs what it needs and calls `make lint elab test formal coverage mutants`.
+
+## Measured results
+
+Every figure below was measured in this repository with seed 1. The make target that produced it is named in the
+table. Targets are the requirements' figures.
+
+| Figure | Measured | Target | Make target (test) |
+|--------|----------|--------|--------------------|
+| Array busy on strided and pointwise layers, four 1,024-frame chunks of the reference network, 200-cycle DRAM latency | 90.66 % (strided 99.73 %, pointwise 87.08 %) | >= 80 % | `make test` (`perf`, default build) |
+| Cycles per output frame in that run | 247.7 | 260 per new frame, 230.5 per frame with the 583-sample overlap | `make test` (`perf`) |
+| Pointwise passes waiting for depthwise output, four chunks | 176,888 cycles | none stated | `make test` (`perf`) |
+| Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
+| Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.11 % | <= 10 % | `make test` (`slot_swap`, default build) |
+| ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
+| Float64 prefix beam search giving the same bases, basecaller-like and peaked chunks | 36 of 36 and 14 of 14 | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 650 of 650 | all | `make test` (`numpy`, `check_conv.py`) |
+| Mutants killed | 29 of 30, one waived as equivalent | 30, at most two waived | `make mutants` |
+
+The formal proofs run by `make formal` are listed in the following table.
+
+| Proof | Property | Result |
+|-------|----------|--------|
+| `formal/mtab/refs.sby` | Slot reference counts equal the references held, never underflow or overflow, a slot with references is VALID or RETIRING, writes only reach a LOADING slot without references | Unbounded (PDR) at reorder-buffer depths 4 and 16, plus a 24-step BMC |
+| `formal/dma/split.sby` | Bursts cover the request exactly and never cross 4 KiB | k-induction at depth 6, plus a 20-step BMC |
+| `formal/beam/cgn_beam_queue.sby` | The beam queue stays sorted and no two entries share a hash | k-induction at depth 8, queue depth 4, 4-bit hash |
+| `formal/beam/cgn_beam_queue_cover.sby` | The queue can fill and can merge | Both reached |
+
+`make pnr` (OpenROAD flow, ASAP7, 400 MHz, place-and-route configuration) was run to floorplan only. Its timing at the
+slow corner, before any buffering, is given in the following table. No unit has been placed and routed to the end.
+
+| Unit | Cells | Worst setup slack (ps) |
+|------|-------|------------------------|
+| cgn_regs | 5,102 | +729 |
+| cgn_cmd | 29,094 | +351 |
+| cgn_mtab | 17,992 | +391 |
+| cgn_seq | 26,462 | +763 |
+| cgn_sig | 51,328 | +876 |
+| cgn_dma | 66,053 | +1,011 |
+| cgn_spad | 48,464 | +1,330 |
+| cgn_mxu | 179,650 | +853 |
+| cgn_trace | 39,824 | -363 (unbuffered fanout) |
+| cgn_vpu | 416,499 | -2,381 (synthesis only, unbuffered fanout) |
+
+## Known issues
+
+- The real-time rate is missed. The `perf` test gives 247.7 cycles per frame, or about 279 per new frame with the
+  583-sample chunk overlap, against 260. The pointwise passes wait on the depthwise engine, which takes 4.07 to 4.2
+  cycles per step at kernel 15 in its unit test against 4, and whose scratchpad port has low priority.
+- Timing at 400 MHz is not shown. `make pnr` reached floorplan only. cgn_trace and cgn_vpu fail there on unbuffered
+  high-fanout nets, which placement would buffer, and no unit was routed.
+- cgn_beam does not pass the flow's synthesis, because the survivor array in cgn_beam_search (4,960 bits of flops) is
+  read as a memory above the flow's 4,096-bit limit.
+- cgn_vpu has 416,499 cells at the place-and-route size, which is too large for one layout run. Its parameter
+  buffers should move to RAM macros.
+- `make synth` has synthesized cgn_regs only at full size. cgn_mxu at 16 x 16 is 177,000 cells, so the full
+  64 x 64 design was not attempted.
+- The depthwise engine does not support inputs narrower than ArrayDim. VERIFY refuses such programs with PROGRAM.
+- The float64 agreement check gates on peaked and basecaller-like chunks. Chunks of random-weight networks, whose
+  outputs are near-uniform, agree on about 90 percent (kind 0 in the top-level dumps). At W = 32 on 200 basecaller-like
+  chunks of the model alone, agreement is 98.5 percent, close to the limit.
+- Four cover points of the test plan are not hit (`dv/cov/known_missed.txt`). Coverage is collected on the unit
+  testbenches and the small top-level build only, because the default build's coverage compile did not finish within
+  an hour here.
+- The outcome of an AXI4-Lite read and write in the same cycle is specified but untested, because the testbench's
+  register master issues one access at a time.
+- A write of CQ_SIZE while a completion write is outstanding is not handled. Software must wait for STATUS.IDLE.
+- cgn_seq starts the next chunk's layer setup and parameter load only after the previous chunk's lane start, which
+  costs about 100 cycles per layer.
+- The depthwise of the next DWPW layer overlaps the current layer only when both layers use the same depthwise base
+  and row size.
+- Mutant M25 is waived as equivalent by reasoning (`dv/mutants/waivers.tsv`), not proven with eqy.
+- The unit testbenches were written by the units' designers, each with its own reference model. The top-level
+  testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL.
+- `rtl/lib/cgn_asap7_macros.sv` declares several macros in one file. It is read only by the layout flow.
+- CI takes longer than the half-hour aim.
