@@ -203,24 +203,28 @@ module cgn_regs
   // ---------------------------------------------------------------------------
   // Write decode
   // ---------------------------------------------------------------------------
-  logic wr_ctrl;
-  logic wr_events;
-  logic wr_event_en;
-  logic wr_counter_clear;
-  logic wr_sq_base_lo;
-  logic wr_sq_base_hi;
-  logic wr_sq_size;
-  logic wr_sq_tail;
-  logic wr_cq_base_lo;
-  logic wr_cq_base_hi;
-  logic wr_cq_size;
-  logic wr_cq_head;
-  logic wr_slot_cmd;
-  logic wr_model_lo;
-  logic wr_model_hi;
-  logic wr_beam;
-  logic wr_mad;
-  logic wr_commit;
+  typedef struct packed {
+    logic ctrl;
+    logic events;
+    logic event_en;
+    logic counter_clear;
+    logic sq_base_lo;
+    logic sq_base_hi;
+    logic sq_size;
+    logic sq_tail;
+    logic cq_base_lo;
+    logic cq_base_hi;
+    logic cq_size;
+    logic cq_head;
+    logic slot_cmd;
+    logic model_lo;
+    logic model_hi;
+    logic beam;
+    logic mad;
+    logic commit;
+  } write_strobe_t;
+
+  write_strobe_t wr;
   logic ring_size_ok;
   logic slot_op_ok;
 
@@ -239,76 +243,59 @@ module cgn_regs
     mapped           = 1'b1;
     refused          = 1'b0;
 
-    wr_ctrl          = 1'b0;
-    wr_events        = 1'b0;
-    wr_event_en      = 1'b0;
-    wr_counter_clear = 1'b0;
-    wr_sq_base_lo    = 1'b0;
-    wr_sq_base_hi    = 1'b0;
-    wr_sq_size       = 1'b0;
-    wr_sq_tail       = 1'b0;
-    wr_cq_base_lo    = 1'b0;
-    wr_cq_base_hi    = 1'b0;
-    wr_cq_size       = 1'b0;
-    wr_cq_head       = 1'b0;
-    wr_slot_cmd      = 1'b0;
-    wr_model_lo      = 1'b0;
-    wr_model_hi      = 1'b0;
-    wr_beam          = 1'b0;
-    wr_mad           = 1'b0;
-    wr_commit        = 1'b0;
+    wr = '0;
 
     case (offset)
-      RegCtrl:         wr_ctrl = 1'b1;
-      RegEvents:       wr_events = 1'b1;
-      RegEventEn:      wr_event_en = 1'b1;
-      RegCounterClear: wr_counter_clear = 1'b1;
+      RegCtrl:         wr.ctrl = 1'b1;
+      RegEvents:       wr.events = 1'b1;
+      RegEventEn:      wr.event_en = 1'b1;
+      RegCounterClear: wr.counter_clear = 1'b1;
       RegSqBaseLo: begin
-        wr_sq_base_lo = 1'b1;
+        wr.sq_base_lo = 1'b1;
         refused       = enable_q;
       end
       RegSqBaseHi: begin
-        wr_sq_base_hi = 1'b1;
+        wr.sq_base_hi = 1'b1;
         refused       = enable_q;
       end
       RegSqSize: begin
-        wr_sq_size = 1'b1;
+        wr.sq_size = 1'b1;
         refused    = enable_q || !ring_size_ok;
       end
       RegSqTail: begin
-        wr_sq_tail = 1'b1;
+        wr.sq_tail = 1'b1;
         refused    = (write_data[15:0] >= sq_size_q);
       end
       RegCqBaseLo: begin
-        wr_cq_base_lo = 1'b1;
+        wr.cq_base_lo = 1'b1;
         refused       = enable_q;
       end
       RegCqBaseHi: begin
-        wr_cq_base_hi = 1'b1;
+        wr.cq_base_hi = 1'b1;
         refused       = enable_q;
       end
       RegCqSize: begin
-        wr_cq_size = 1'b1;
+        wr.cq_size = 1'b1;
         refused    = enable_q || !ring_size_ok;
       end
       RegCqHead: begin
-        wr_cq_head = 1'b1;
+        wr.cq_head = 1'b1;
         refused    = (write_data[15:0] >= cq_size_q);
       end
       RegSlotCmd: begin
-        wr_slot_cmd = 1'b1;
+        wr.slot_cmd = 1'b1;
       end
-      RegSlotModelLo:  wr_model_lo = 1'b1;
-      RegSlotModelHi:  wr_model_hi = 1'b1;
+      RegSlotModelLo:  wr.model_lo = 1'b1;
+      RegSlotModelHi:  wr.model_hi = 1'b1;
       RegBeamWidth: begin
-        wr_beam = 1'b1;
+        wr.beam = 1'b1;
         refused = (write_data[BeamWidth-1:0] == '0) || (32'(write_data[BeamWidth-1:0]) > 32'(Cfg.MaxBeam));
       end
       RegMadFloor: begin
-        wr_mad  = 1'b1;
+        wr.mad  = 1'b1;
         refused = (write_data[15:0] == '0);
       end
-      RegCommit:       wr_commit = 1'b1;
+      RegCommit:       wr.commit = 1'b1;
       default: begin
         // Read-only and unmapped offsets alike
         mapped = 1'b0;
@@ -317,24 +304,7 @@ module cgn_regs
 
     write_err = !access_ok || !mapped || refused;
     if (write_err || !write_go) begin
-      wr_ctrl          = 1'b0;
-      wr_events        = 1'b0;
-      wr_event_en      = 1'b0;
-      wr_counter_clear = 1'b0;
-      wr_sq_base_lo    = 1'b0;
-      wr_sq_base_hi    = 1'b0;
-      wr_sq_size       = 1'b0;
-      wr_sq_tail       = 1'b0;
-      wr_cq_base_lo    = 1'b0;
-      wr_cq_base_hi    = 1'b0;
-      wr_cq_size       = 1'b0;
-      wr_cq_head       = 1'b0;
-      wr_slot_cmd      = 1'b0;
-      wr_model_lo      = 1'b0;
-      wr_model_hi      = 1'b0;
-      wr_beam          = 1'b0;
-      wr_mad           = 1'b0;
-      wr_commit        = 1'b0;
+      wr = '0;
     end
   end
 
@@ -359,53 +329,53 @@ module cgn_regs
       beam_active_q <= BeamReset;
       mad_active_q  <= MadReset;
     end else begin
-      sq_reset_q <= wr_sq_size;
-      cq_reset_q <= wr_cq_size;
-      if (wr_ctrl) begin
+      sq_reset_q <= wr.sq_size;
+      cq_reset_q <= wr.cq_size;
+      if (wr.ctrl) begin
         enable_q <= write_data[0];
       end
-      if (wr_sq_base_lo) begin
+      if (wr.sq_base_lo) begin
         sq_base_q[31:5] <= write_data[31:5];
       end
-      if (wr_sq_base_hi) begin
+      if (wr.sq_base_hi) begin
         sq_base_q[39:32] <= write_data[7:0];
       end
-      if (wr_sq_size) begin
+      if (wr.sq_size) begin
         sq_size_q <= write_data[15:0];
         sq_tail_q <= '0;
       end
-      if (wr_sq_tail) begin
+      if (wr.sq_tail) begin
         sq_tail_q <= write_data[15:0];
       end
-      if (wr_cq_base_lo) begin
+      if (wr.cq_base_lo) begin
         cq_base_q[31:5] <= write_data[31:5];
       end
-      if (wr_cq_base_hi) begin
+      if (wr.cq_base_hi) begin
         cq_base_q[39:32] <= write_data[7:0];
       end
-      if (wr_cq_size) begin
+      if (wr.cq_size) begin
         cq_size_q <= write_data[15:0];
         cq_head_q <= '0;
       end
-      if (wr_cq_head) begin
+      if (wr.cq_head) begin
         cq_head_q <= write_data[15:0];
       end
-      if (wr_event_en) begin
+      if (wr.event_en) begin
         event_en_q <= write_data[NumEvents-1:0];
       end
-      if (wr_model_lo) begin
+      if (wr.model_lo) begin
         model_addr_q[31:5] <= write_data[31:5];
       end
-      if (wr_model_hi) begin
+      if (wr.model_hi) begin
         model_addr_q[39:32] <= write_data[7:0];
       end
-      if (wr_beam) begin
+      if (wr.beam) begin
         beam_staged_q <= write_data[BeamWidth-1:0];
       end
-      if (wr_mad) begin
+      if (wr.mad) begin
         mad_staged_q <= write_data[15:0];
       end
-      if (wr_commit && write_data[0]) begin
+      if (wr.commit && write_data[0]) begin
         beam_active_q <= beam_staged_q;
         mad_active_q  <= mad_staged_q;
       end
@@ -436,9 +406,9 @@ module cgn_regs
       slot_pending_q   <= 1'b0;
       slot_result_q    <= CmdResultOk;
     end else begin
-      slot_cmd_valid_q <= wr_slot_cmd && slot_op_ok;
-      slot_bad_op_q    <= wr_slot_cmd && !slot_op_ok;
-      if (wr_slot_cmd) begin
+      slot_cmd_valid_q <= wr.slot_cmd && slot_op_ok;
+      slot_bad_op_q    <= wr.slot_cmd && !slot_op_ok;
+      if (wr.slot_cmd) begin
         slot_cmd_op_q   <= cgn_slot_cmd_e'(write_data[2:0]);
         slot_cmd_slot_q <= write_data[15:8];
         slot_pending_q  <= 1'b1;
@@ -477,7 +447,7 @@ module cgn_regs
     event_set[EvtSlotDone]   = evt_slot_done_i;
     event_set[EvtSlotRefuse] = slot_refused;
     event_set[EvtSlotEmpty]  = evt_slot_empty_i;
-    event_clear              = wr_events ? write_data[NumEvents-1:0] : '0;
+    event_clear              = wr.events ? write_data[NumEvents-1:0] : '0;
   end
 
   // A new event wins over a W1C of the same bit in the same cycle
@@ -529,7 +499,7 @@ module cgn_regs
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         counters_q[i] <= '0;
-      end else if (wr_counter_clear && write_data[i]) begin
+      end else if (wr.counter_clear && write_data[i]) begin
         counters_q[i] <= counter_inc[i];
       end else begin
         counters_q[i] <= counters_q[i] + counter_inc[i];
@@ -694,7 +664,7 @@ module cgn_regs
   assert property (@(posedge clk_i) !rst_ni || !(slot_cmd_rsp_valid_i && slot_bad_op_q));
 
   a_slot_one_pending :
-  assert property (@(posedge clk_i) !rst_ni || !(slot_cmd_valid_q && wr_slot_cmd));
+  assert property (@(posedge clk_i) !rst_ni || !(slot_cmd_valid_q && wr.slot_cmd));
 
   a_beam_range :
   assert property (@(posedge clk_i)
