@@ -16,9 +16,9 @@ read_slang --no-synthesis-define -D FORMAL --top cgn_beam_queue_formal cgn_pkg.s
 prep -top cgn_beam_queue_formal
 
 [files]
-rtl/pkg/cgn_pkg.sv
-rtl/beam/cgn_beam_pkg.sv
-rtl/beam/cgn_beam_logadd_table.sv
-rtl/beam/cgn_beam_logadd.sv
-rtl/beam/cgn_beam_queue.sv
-formal/beam/cgn_beam_queue_formal.sv
+../../rtl/pkg/cgn_pkg.sv
+../../rtl/beam/cgn_beam_pkg.sv
+../../rtl/beam/cgn_beam_logadd_table.sv
+../../rtl/beam/cgn_beam_logadd.sv
+../../rtl/beam/cgn_beam_queue.sv
+./cgn_beam_queue_formal.sv
