@@ -82,7 +82,7 @@ table. Targets are the requirements' figures.
 | Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.11 % | <= 10 % | `make test` (`slot_swap`, default build) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
 | Float64 prefix beam search giving the same bases, basecaller-like and peaked chunks | 36 of 36 and 14 of 14 | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 650 of 650 | all | `make test` (`numpy`, `check_conv.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 1,684 of 1,684 | all | `make test` (`numpy`, `check_conv.py`) |
 | Mutants killed | 29 of 30, one waived as equivalent | 30, at most two waived | `make mutants` |
 
 The formal proofs run by `make formal` are listed in the following table.
@@ -125,7 +125,8 @@ slow corner, before any buffering, is given in the following table. No unit has 
   64 x 64 design was not attempted.
 - The depthwise engine does not support inputs narrower than ArrayDim. VERIFY refuses such programs with PROGRAM.
 - The float64 agreement check gates on peaked and basecaller-like chunks. Chunks of random-weight networks, whose
-  outputs are near-uniform, agree on about 90 percent (kind 0 in the top-level dumps). At W = 32 on 200 basecaller-like
+  outputs are near-uniform, agree less often: 59 of 65 for the one-layer network and 4 of 5 for the reference network
+  with random weights, in the top-level dumps of `make test`. At W = 32 on 200 basecaller-like
   chunks of the model alone, agreement is 98.5 percent, close to the limit.
 - Four cover points of the test plan are not hit (`dv/cov/known_missed.txt`). Coverage is collected on the unit
   testbenches and the small top-level build only, because the default build's coverage compile did not finish within
