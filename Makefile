@@ -16,7 +16,7 @@ RTL_F      := rtl/cgn_top.f
 VLT        := lint/verilator.vlt
 TOPS       := cgn_top cgn_top_pnr
 
-VFLAGS     := --timing -Wall -Wno-fatal --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique
+VFLAGS     := --timing -Wall -Wno-fatal --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique --output-split-cfuncs 500
 VRUN       := +verilator+rand+reset+2
 
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))

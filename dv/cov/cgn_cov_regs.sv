@@ -77,9 +77,9 @@ bind cgn_regs cgn_cov_regs u_cov_regs (
     .fatal_i         (fatal_i),
     .write_go        (write_go),
     .read_go         (read_go),
-    .wr_events       (wr_events),
-    .wr_counter_clear(wr_counter_clear),
-    .wr_commit       (wr_commit),
+    .wr_events       (wr.events),
+    .wr_counter_clear(wr.counter_clear),
+    .wr_commit       (wr.commit),
     .clear_bit0      (write_data[0]),
     .clear_cycles    (write_data[8])
 );

@@ -20,7 +20,9 @@ TOP_TESTS_DEFAULT=${TOP_TESTS_DEFAULT:-}
 RUN_TIMEOUT=${COV_RUN_TIMEOUT:-1800}
 BUILD_JOBS=2
 
-VFLAGS=(--binary --timing -Wall -Wno-fatal --assert -O2 -j 4 --coverage-line --coverage-user)
+# Coverage counters make some evaluation functions very large, and GCC takes over half an hour on them
+# unless Verilator splits them, so functions are split into small pieces
+VFLAGS=(--binary --timing -Wall -Wno-fatal --assert -O2 -j 4 --coverage-line --coverage-user --output-split-cfuncs 500 -Werror-IMPLICIT)
 VRUN=(+verilator+rand+reset+2 "+verilator+seed+$SEED")
 
 mkdir -p "$COV/data"

@@ -16,6 +16,7 @@ WAIVERS = ROOT / "dv/mutants/waivers.tsv"
 WORK = ROOT / "build/mutants"
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VFLAGS = ["--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-O2", "-j", "2",
+          "--output-split-cfuncs", "500",
           "lint/verilator.vlt"]
 RUN_LIMIT_S = 900
 
