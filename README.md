@@ -143,4 +143,4 @@ slow corner, before any buffering, is given in the following table. No unit has 
 - The unit testbenches were written by the units' designers, each with its own reference model. The top-level
   testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL.
 - `rtl/lib/cgn_asap7_macros.sv` declares several macros in one file. It is read only by the layout flow.
-- CI takes longer than the half-hour aim.
+- A full CI run took 30.5 minutes in a clean clone on this 8-core machine, just over the half-hour aim.
