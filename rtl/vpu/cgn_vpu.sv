@@ -66,7 +66,7 @@ module cgn_vpu
   localparam int unsigned ResCntWidth = $clog2(ResDepth + 1);
 
   // Stage where the lanes present their results
-  localparam int unsigned LaneStages = 9;
+  localparam int unsigned LaneStages = VpuLaneLatency + 1;
 
   typedef enum logic [1:0] {
     CmdIdle,

@@ -43,7 +43,7 @@ module cgn_vpu_dw
   localparam int unsigned WinSteps = WinBanks * WinRows;
   localparam int unsigned RowWidth = $clog2(WinRows);
   localparam int unsigned DaccWidth = 20;
-  localparam int unsigned LaneStages = 8;
+  localparam int unsigned LaneStages = VpuLaneLatency;
 
   // Output queue covers the lane pipeline and the port turnaround
   localparam int unsigned OutDepth = 16;
