@@ -271,11 +271,16 @@ class cgn_tb_env;
       "lanes":       test_lanes();
       "slot_cmds":   test_slot_cmds();
       "decode":      test_decode();
+      "slot_churn":  test_slot_churn();
+      "reg_race":    test_reg_race();
+      "ring_regs":   test_ring_regs();
+      "cmd_refused": test_cmd_refused();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
   endtask
 
   `include "cgn_tb_tests.svh"
+  `include "cgn_tb_tests_churn.svh"
 
 endclass

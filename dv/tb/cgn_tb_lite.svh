@@ -13,6 +13,8 @@ class cgn_tb_lite;
 
   cgn_tb_lite_op    queue        [$];
   cgn_tb_lite_op    current;
+  cgn_tb_lite_op    side;
+  cgn_tb_lite_op    side_next;
   cgn_lite_req_t    req;
   int unsigned      wait_cycles;
 
@@ -32,6 +34,16 @@ class cgn_tb_lite;
       queue[i].done    = 1;
     end
     queue.delete();
+    if (side != null) begin
+      side.aborted = 1;
+      side.done    = 1;
+      side         = null;
+    end
+    if (side_next != null) begin
+      side_next.aborted = 1;
+      side_next.done    = 1;
+      side_next         = null;
+    end
     req = '0;
   endfunction
 
@@ -40,22 +52,40 @@ class cgn_tb_lite;
   // ---------------------------------------------------------------------------
   function void tick(cgn_lite_rsp_t rsp, bit rst_now, bit rst_next);
     if (rst_now) begin
+      bit side_read = (side != null && side.aw_done);
       if (rsp.b_valid && !(current != null && current.write && current.aw_done && current.w_done)) begin
         tb_fail("AXI-Lite: B response without a write");
       end
-      if (rsp.r_valid && !(current != null && !current.write && current.aw_done)) begin
+      if (rsp.r_valid && !(current != null && !current.write && current.aw_done) && !side_read) begin
         tb_fail("AXI-Lite: R response without a read");
       end
+
+      // A read issued beside a write owns the AR and R channels.
+      if (side != null) begin
+        if (req.ar_valid && rsp.ar_ready) begin
+          side.aw_done  = 1;
+          side.aw_cycle = vif.cycle;
+          req.ar_valid  = 0;
+        end else if (req.r_ready && rsp.r_valid && side_read) begin
+          side.resp  = rsp.r.resp;
+          side.rdata = rsp.r.data;
+          side.done  = 1;
+          side       = null;
+        end
+      end
+
       if (current != null) begin
         if (req.aw_valid && rsp.aw_ready) begin
-          current.aw_done = 1;
-          req.aw_valid    = 0;
+          current.aw_done  = 1;
+          current.aw_cycle = vif.cycle;
+          req.aw_valid     = 0;
         end
         if (req.w_valid && rsp.w_ready) begin
-          current.w_done = 1;
-          req.w_valid    = 0;
+          current.w_done  = 1;
+          current.w_cycle = vif.cycle;
+          req.w_valid     = 0;
         end
-        if (req.ar_valid && rsp.ar_ready) begin
+        if (side == null && req.ar_valid && rsp.ar_ready) begin
           current.aw_done = 1;
           req.ar_valid    = 0;
         end
@@ -63,7 +93,7 @@ class cgn_tb_lite;
           current.resp = rsp.b_resp;
           current.done = 1;
           current      = null;
-        end else if (req.r_ready && rsp.r_valid) begin
+        end else if (req.r_ready && rsp.r_valid && !side_read) begin
           current.resp  = rsp.r.resp;
           current.rdata = rsp.r.data;
           current.done  = 1;
@@ -96,6 +126,13 @@ class cgn_tb_lite;
         req.aw_valid = 1;
         req.aw.addr  = current.addr;
         req.aw.prot  = '0;
+        if (side_next != null) begin
+          side         = side_next;
+          side_next    = null;
+          req.ar_valid = 1;
+          req.ar.addr  = side.addr;
+          req.ar.prot  = '0;
+        end
       end
       if (!current.w_done && !req.w_valid) begin
         if (current.w_skew > 0) begin
@@ -147,6 +184,28 @@ class cgn_tb_lite;
     data = op.rdata;
     resp = op.aborted ? AxiRespSlverr : op.resp;
   endtask
+
+  // Drives AW, W and AR in one cycle; the read waits beside the write, not behind it.
+  task automatic write_with_read(logic [31:0] write_addr, logic [31:0] data, logic [31:0] read_addr,
+                                 output cgn_tb_lite_op write_op, output cgn_tb_lite_op read_op);
+    write_op        = make_op(1'b1, write_addr, data, 4'hF);
+    read_op         = make_op(1'b0, read_addr, '0, 4'hF);
+    write_op.delay  = 0;
+    write_op.w_skew = 0;
+    while (current != null || queue.size() > 0 || side != null) @(posedge vif.clk_i);
+    side_next = read_op;
+    queue.push_back(write_op);
+    wait_done(write_op);
+    wait_done(read_op);
+  endtask
+
+  function cgn_tb_lite_op post_write_now(logic [31:0] addr, logic [31:0] data);
+    cgn_tb_lite_op op = make_op(1'b1, addr, data, 4'hF);
+    op.delay  = 0;
+    op.w_skew = 0;
+    queue.push_back(op);
+    return op;
+  endfunction
 
   // Queues an access that is driven as soon as the coming cycle is out of reset.
   function cgn_tb_lite_op post_read_now(logic [31:0] addr);

@@ -16,4 +16,6 @@ class cgn_tb_lite_op;
   bit                 aw_done;
   bit                 w_done;
   int unsigned        w_skew;
+  longint unsigned    aw_cycle;
+  longint unsigned    w_cycle;
 endclass

@@ -19,6 +19,8 @@ package cgn_tb_pkg;
   `include "cgn_tb_lite.svh"
   `include "cgn_tb_host.svh"
   `include "cgn_tb_chunk.svh"
+  `include "cgn_tb_rand.svh"
+  `include "cgn_tb_slot_model.svh"
   `include "cgn_tb_sb.svh"
   `include "cgn_tb_env.svh"
 

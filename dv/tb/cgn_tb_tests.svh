@@ -300,60 +300,6 @@ task automatic test_bus_error();
 endtask
 
 // -----------------------------------------------------------------------------
-// random
-// -----------------------------------------------------------------------------
-task automatic test_random();
-  cgn_desc_t   descs       [$];
-  int          kinds       [$] = '{0, 1, 3, 4, 5};
-  int unsigned chunks = 12;
-  int unsigned batches = 3;
-  void'($value$plusargs("chunks=%d", chunks));
-
-  dram.min_latency   = 1;
-  dram.max_latency   = $urandom_range(300, 20);
-  dram.ready_percent = $urandom_range(90, 30);
-  dram.valid_percent = $urandom_range(95, 40);
-  lite.max_delay     = $urandom_range(6, 0);
-  tb_info($sformatf(
-          "DRAM latency 1..%0d, ready %0d%%, valid %0d%%",
-          dram.max_latency,
-          dram.ready_percent,
-          dram.valid_percent
-          ));
-  start($urandom_range(16, 2), $urandom_range(16, 2));
-  for (int unsigned s = 0; s < cfg.NumSlots; s++) begin
-    int kind = kinds[$urandom_range(kinds.size()-1, 0)];
-    if (build_net(s, kind, seed + s)) begin
-      host.bring_up(s, model_addr(s));
-      sb.slot_loaded(s, model_addr(s));
-    end
-  end
-
-  for (int unsigned b = 0; b < batches; b++) begin
-    set_shadow($urandom_range(cfg.MaxBeam, 1), $urandom_range(3, 0) == 0 ? $urandom_range(5000, 1
-               ) : 1);
-    descs.delete();
-    for (int unsigned i = 0; i < chunks / batches; i++) begin
-      int unsigned slot = $urandom_range(cfg.NumSlots - 1, 0);
-      int unsigned top = max_samples(slot);
-      int unsigned n;
-      if (sb.slot_state[slot] != SlotValid) top = 64;
-      case ($urandom_range(
-          3, 0
-      ))
-        0:       n = $urandom_range(16, 1);
-        1:       n = $urandom_range(512, 1);
-        2:       n = top;
-        default: n = $urandom_range(top, 1);
-      endcase
-      descs.push_back(make_desc(slot, n, $urandom_range(4, 0)));
-    end
-    stream(descs);
-  end
-  final_checks();
-endtask
-
-// -----------------------------------------------------------------------------
 // reset
 // -----------------------------------------------------------------------------
 task automatic test_reset();

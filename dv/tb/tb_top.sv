@@ -115,6 +115,31 @@ module tb_top;
       .sum_i        (u_dut.sum)
   );
 
+  cgn_tb_slot_mon #(
+      .Cfg(Cfg)
+  ) u_slot_mon (
+      .clk_i           (tb_if.clk_i),
+      .rst_ni          (tb_if.rst_ni),
+      .cycle_i         (tb_if.cycle),
+      .slot_cmd_valid_i(u_dut.slot_cmd_valid),
+      .slot_cmd_op_i   (u_dut.slot_cmd_op),
+      .slot_cmd_slot_i (u_dut.slot_cmd_slot),
+      .acq_valid_i     (u_dut.acq_valid),
+      .acq_slot_i      (u_dut.acq_slot),
+      .load_busy_i     (u_dut.load_busy),
+      .seq_idle_i      (u_dut.seq_idle),
+      .chunk_valid_i   (u_dut.chunk_valid),
+      .chunk_ready_i   (u_dut.chunk_ready),
+      .chunk_i         (u_dut.chunk),
+      .wgt_req_valid_i (u_dut.wgt_req_valid),
+      .wgt_req_ready_i (u_dut.wgt_req_ready),
+      .wgt_req_i       (u_dut.wgt_req),
+      .prm_req_valid_i (u_dut.prm_req_valid),
+      .prm_req_ready_i (u_dut.prm_req_ready),
+      .prm_req_i       (u_dut.prm_req),
+      .slot_info_i     (u_dut.slot_info)
+  );
+
   for (genvar lane = 0; lane < Cfg.NumLanes; lane++) begin : g_lane_mon
     cgn_tb_lane_mon #(
         .Lane(lane)
