@@ -22,13 +22,19 @@ VRUN       := +verilator+rand+reset+2
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
 # Top-level tests, each run on the small build and, where marked, on the default build
-TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random slot_cmds decode
+TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random slot_cmds decode \
+                     slot_churn reg_race ring_regs cmd_refused
 TOP_TESTS_DEFAULT ?= smoke slot_swap perf
 
-# Tests that fail today and are listed under known issues in the README; they run but do not fail the target
-KNOWN_FAIL ?=
+# Random tests run once per seed of TOP_SEEDS, the others on SEED
+TOP_SEEDED ?= random slot_churn
+TOP_SEEDS  ?= 1 2 3
 
-.PHONY: all lint elab test unit top numpy selftest formal mutants clean
+# Tests that fail today and are listed under known issues in the README; they run but do not fail the target
+KNOWN_FAIL ?= small_ring_regs small_cmd_refused
+
+.PHONY: all lint elab test unit top numpy selftest binaries formal mutants clean \
+        $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
 
 all: lint elab test
 
@@ -72,13 +78,17 @@ $(BUILD)/unit/$(1)/Vtb_cgn_$(1): dv/unit/$(1)/files.f $$(shell find rtl dv/unit/
 endef
 $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rule,$(u))))
 
-unit: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u))
+# One phony target per run, so that make -j runs them side by side
+define unit_run
+unit-run-$(1): $(BUILD)/unit/$(1)/Vtb_cgn_$(1)
 	@mkdir -p $(BUILD)/results
-	@for u in $(UNIT_TESTS); do \
-	  $(BUILD)/unit/$$u/Vtb_cgn_$$u $(VRUN) +verilator+seed+$(SEED) > $(BUILD)/results/unit_$$u.log 2>&1; \
-	  echo $$? > $(BUILD)/results/unit_$$u.rc; \
-	  echo "unit $$u: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/unit_$$u.log | tail -1)"; \
-	done
+	@$(BUILD)/unit/$(1)/Vtb_cgn_$(1) $(VRUN) +verilator+seed+$(SEED) > $(BUILD)/results/unit_$(1).log 2>&1; \
+	  echo $$$$? > $(BUILD)/results/unit_$(1).rc; \
+	  echo "unit $(1): $$$$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/unit_$(1).log | tail -1)"
+endef
+$(foreach u,$(UNIT_TESTS),$(eval $(call unit_run,$(u))))
+
+unit: $(foreach u,$(UNIT_TESTS),unit-run-$(u))
 
 TB_SRC := $(shell find rtl dv/tb dv/model -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' 2>/dev/null)
 
@@ -94,21 +104,30 @@ $(BUILD)/top_default/Vtb_top: $(TB_SRC)
 	  $(wildcard dv/model/cgn_*.cpp) -CFLAGS -O2 --top-module tb_top -Mdir $(dir $@) \
 	  > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }
 
-top: $(BUILD)/top_small/Vtb_top $(BUILD)/top_default/Vtb_top
+# Run name, build, test and seed; seeded tests carry the seed in the run name
+define top_run
+top-run-$(1): $(BUILD)/top_$(2)/Vtb_top
 	@mkdir -p $(BUILD)/results $(BUILD)/dump
-	@for t in $(TOP_TESTS_SMALL); do \
-	  $(BUILD)/top_small/Vtb_top $(VRUN) +verilator+seed+$(SEED) +seed=$(SEED) +test=$$t +dump=$(BUILD)/dump/small_$$t \
-	    > $(BUILD)/results/small_$$t.log 2>&1; \
-	  echo $$? > $(BUILD)/results/small_$$t.rc; \
-	  echo "top small $$t: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/small_$$t.log | tail -1)"; \
-	done
-	@for t in $(TOP_TESTS_DEFAULT); do \
-	  $(BUILD)/top_default/Vtb_top $(VRUN) +verilator+seed+$(SEED) +seed=$(SEED) +test=$$t +dump=$(BUILD)/dump/default_$$t \
-	    > $(BUILD)/results/default_$$t.log 2>&1; \
-	  echo $$? > $(BUILD)/results/default_$$t.rc; \
-	  echo "top default $$t: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/default_$$t.log | tail -1)"; \
-	done
+	@$(BUILD)/top_$(2)/Vtb_top $(VRUN) +verilator+seed+$(4) +seed=$(4) +test=$(3) +dump=$(BUILD)/dump/$(1) \
+	  > $(BUILD)/results/$(1).log 2>&1; \
+	  echo $$$$? > $(BUILD)/results/$(1).rc; \
+	  echo "top $(2) $(3) seed $(4): $$$$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/$(1).log | tail -1)"
+endef
+
+TOP_RUNS := $(foreach t,$(TOP_TESTS_SMALL),$(if $(filter $(t),$(TOP_SEEDED)),\
+              $(foreach n,$(TOP_SEEDS),small_$(t)_s$(n):small:$(t):$(n)),small_$(t):small:$(t):$(SEED))) \
+            $(foreach t,$(TOP_TESTS_DEFAULT),$(if $(filter $(t),$(TOP_SEEDED)),\
+              $(foreach n,$(TOP_SEEDS),default_$(t)_s$(n):default:$(t):$(n)),default_$(t):default:$(t):$(SEED)))
+split_run = $(word $(2),$(subst :, ,$(1)))
+$(foreach r,$(TOP_RUNS),$(eval $(call top_run,$(call split_run,$(r),1),$(call split_run,$(r),2),$(call split_run,$(r),3),$(call split_run,$(r),4))))
+
+top: $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
 	@grep -h "^TARGET" $(BUILD)/results/*.log || true
+
+# Every binary of the test target, for a build step with fewer parallel jobs than the runs
+binaries: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u)) $(BUILD)/model/model_selftest \
+          $(if $(strip $(TOP_TESTS_SMALL)),$(BUILD)/top_small/Vtb_top) \
+          $(if $(strip $(TOP_TESTS_DEFAULT)),$(BUILD)/top_default/Vtb_top)
 
 MODEL_SRC := $(wildcard dv/model/cgn_model_*.cpp dv/model/*.h)
 

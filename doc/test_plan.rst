@@ -59,10 +59,32 @@ Test              Build            Scope
 ``retire_busy``   small            RETIRE and ERASE while chunks hold references
 ``lanes``         small            Both decoder lanes in use at once
 ``reset``         small            Reset with chunks and AXI traffic in flight, then a full re-run
-``random``        small            Random descriptors, register writes and DRAM latency
+``random``        small            Random descriptors, ring sizes, register writes and DRAM behaviour
+``slot_churn``    small            Random slot commands on four slots while random descriptors stream on all of
+                                   them, failing images, commands in the cycle of a dispatch
+``reg_race``      small            Register read and write in one cycle, reset during traffic and a LOAD, a write
+                                   in the first cycle after reset
+``ring_regs``     small            Ring register writes while enabled and while disabled but not idle
+``cmd_refused``   small            CMD_REFUSED and SLOT_REFUSED after RANGE, BUSY and REFUSED results
 ``slot_swap``     default          Load and verify of one slot while another runs, activation latency
 ``perf``          default          Array utilization on the reference network
 ================  ===============  ============================================================================
+
+The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
+classes with random fields and constraints, one each for descriptors, slot commands, staged register writes, ring
+sizes and DRAM behaviour. Descriptors take named distributions of chunk length (short, boundary, the slot's limit,
+any, and one above the limit), of slot (a VALID slot, any slot, a slot at or above NumSlots) and of defect (an
+unaligned address, high address bits, flags or reserved bytes set). Slot commands choose among the five commands and
+unknown codes, and LOAD chooses among a good image and six failing variants of it. Array sizes and payloads are set in
+``post_randomize``, because Verilator does not solve constraints on array sizes.
+
+In ``slot_churn`` the expected completion of a chunk follows from the slot's VALID periods, which start at an accepted
+ACTIVATE and end at an accepted RETIRE or ERASE, each at the cycle it reaches the slot table. A chunk that took a
+reference must have done so within a VALID period, and a chunk that did not must complete with SLOT status unless
+its slot was VALID for its whole wait. Each command's result and each SLOT_STATUS word are compared with a model of
+section 7 of the Interface Specification, which allows a LOAD or VERIFY to end, and a RETIRING slot to drain, while a
+command travels. A monitor pairs each reference with its dispatch and checks that every weight and parameter read of
+a chunk lies in the weight image of the slot named at its dispatch.
 
 3 Coverage Closure
 ==================
@@ -109,6 +131,11 @@ The target fails when a goal of section 3.1 is missed. Note that a run that ends
 data, so a failing test lowers the totals instead of hiding behind them. A testbench that does not build is listed in
 ``runs.txt``, and the files only it reaches then show as not simulated.
 
+The default build is not instrumented, because its coverage compile takes more than an hour. The cases that only the
+default-build ``slot_swap`` test reached (a LOAD and VERIFY beside running chunks) are reached on the small build by
+``slot_churn``. The ``perf`` test adds no case of its own beyond the array size and the reference network, which do
+not fit the small build.
+
 3.3 Exclusions
 --------------
 
@@ -152,13 +179,15 @@ Rule                                                 Checked by                 
 ===================================================  ===========================  ===================================
 Unmapped, read-only and partial-strobe writes fail   ``regs``, ``reject``         ``cp_reg_write_slverr``
 Unmapped read returns SLVERR and data 0              ``regs``, ``reject``         ``cp_reg_read_slverr``
-Read and write in one cycle, write first             ``regs``                     ``cp_reg_read_write_same_cycle``
+Read and write in one cycle, write first             ``regs``, ``reg_race``       ``cp_reg_read_write_same_cycle``
 Event and its W1C clear in one cycle, flag stays     ``regs``                     ``cp_reg_event_clear_collide``
 Counter increment and clear in one cycle             ``regs``                     ``cp_reg_counter_clear_collide``
 COMMIT moves staged values to active                 ``regs``, ``reject``         ``cp_reg_commit``
 irq_o follows the enabled flags                      ``regs``, ``smoke``          ``cp_reg_irq``, ``cp_top_irq``
 FATAL raised on a failed completion write            ``regs``, ``cpl_error``      ``cp_reg_fatal``
 ENABLE 0 to 1 clears HALTED                          ``regs``, ``cpl_error``      ``cp_reg_halt_cleared``
+Ring registers refused unless disabled and idle      ``ring_regs``                none
+Only REFUSED results count in CMD_REFUSED            ``cmd_refused``              none
 Clearing ENABLE stops dispatch                       ``regs``, ``cmd``            ``cp_reg_disable``
 ===================================================  ===========================  ===================================
 
@@ -197,6 +226,8 @@ The dispatch checks of Interface Specification section 6 are checked as in the f
 Rule                                                 Checked by                   Cover point
 ===================================================  ===========================  ===================================
 A chunk that passes takes a slot reference           ``cmd``, ``smoke``           ``cp_cmd_dispatch``
+A chunk whose slot is not VALID completes with SLOT  ``reject``, ``slot_churn``   none
+A chunk reads only its own slot's weight image       ``slot_churn``               none
 Bus error on a chunk's traffic gives status BUS      ``cmd``, ``bus_error``       ``cp_cmd_chunk_bus_error``,
                                                                                   ``cp_dma_chunk_bus_error``
 Sample read error reaches the normalizer             ``sig``, ``bus_error``       ``cp_sig_sample_error``
@@ -214,20 +245,21 @@ Rule                                                 Checked by                 
 ===================================================  ===========================  ===================================
 Command result OK                                    ``mtab``                     ``cp_mtab_cmd_ok``
 Command result REFUSED                               ``mtab``, ``reject``         ``cp_mtab_cmd_refused``
-Command result BUSY                                  ``mtab``                     ``cp_mtab_cmd_busy``
+Command result BUSY                                  ``mtab``, ``cmd_refused``    ``cp_mtab_cmd_busy``
 Command result RANGE                                 ``mtab``                     ``cp_mtab_cmd_range``
 LOAD or VERIFY ends OK                               ``mtab``                     ``cp_mtab_load_ok``
-LOAD ends BUS                                        ``mtab``                     ``cp_mtab_load_bus``
-VERIFY ends CRC                                      ``mtab``                     ``cp_mtab_verify_crc``
-VERIFY ends PROGRAM                                  ``mtab``                     ``cp_mtab_verify_program``
-ERASE during LOAD or VERIFY aborts it                ``mtab``                     ``cp_mtab_erase_while_loading``,
+LOAD ends BUS                                        ``mtab``, ``slot_churn``     ``cp_mtab_load_bus``
+VERIFY ends CRC                                      ``mtab``, ``slot_churn``     ``cp_mtab_verify_crc``
+VERIFY ends PROGRAM                                  ``mtab``, ``slot_churn``     ``cp_mtab_verify_program``
+ERASE during LOAD or VERIFY aborts it                ``mtab``, ``slot_churn``     ``cp_mtab_erase_while_loading``,
                                                                                   ``cp_mtab_erase_aborts``
 RETIRE waits for references                          ``mtab``, ``retire_busy``    ``cp_mtab_retire_with_refs``
 SLOT_EMPTY raised                                    ``mtab``                     ``cp_mtab_slot_empty_event``
 Reference taken and released in one cycle            ``mtab``                     ``cp_mtab_acquire_release``
-Slot command and dispatch on one slot                ``mtab``                     ``cp_mtab_cmd_with_dispatch``,
+Slot command and dispatch on one slot                ``mtab``, ``slot_churn``     ``cp_mtab_cmd_with_dispatch``,
                                                                                   ``cp_top_dispatch_with_slot_cmd``
-Load of one slot while another runs                  ``slot_swap``                ``cp_top_load_while_running``
+Load of one slot while another runs                  ``slot_swap``,               ``cp_top_load_while_running``
+                                                     ``slot_churn``
 ===================================================  ===========================  ===================================
 
 4.5 DMA and AXI
@@ -368,7 +400,8 @@ Logit bank freed                                     ``trace``                  
 --------------------------
 
 Reset (Interface Specification section 10) is checked by the ``reset`` test, which resets the block with chunks and
-AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents. The ``dma``, ``seq`` and ``sig``
+AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents, and by ``reg_race``, which resets it
+during a LOAD and writes a register in the first cycle after reset. The ``dma``, ``seq`` and ``sig``
 unit testbenches also reset their unit in mid-traffic. The performance targets of Interface Specification section 12 are measured by the ``perf`` and
 ``slot_swap`` tests and by the beam unit testbench, which compares each frame period exactly. These are measured
 values, not cover points, and each test fails when its limit is missed.

@@ -19,6 +19,7 @@ TOP_TESTS_SMALL=${TOP_TESTS_SMALL:-smoke}
 TOP_TESTS_DEFAULT=${TOP_TESTS_DEFAULT:-}
 RUN_TIMEOUT=${COV_RUN_TIMEOUT:-1800}
 BUILD_JOBS=2
+RUN_JOBS=${COV_RUN_JOBS:-6}
 
 # Coverage counters make some evaluation functions very large, and GCC takes over half an hour on them
 # unless Verilator splits them, so functions are split into small pieces
@@ -137,30 +138,38 @@ run_one() {
   [ -s "$COV/data/$label.dat" ] && data=yes
   printf '%-22s rc %-3s data %-3s %s\n' "$label" "$rc" "$data" "${result:-no result line}" \
     | tee -a "$COV/runs.txt"
-  [ "$rc" = 0 ] && [ "$data" = yes ] || broken=1
 }
+export -f run_one
+export RUN_TIMEOUT VRUN_TEXT="${VRUN[*]}"
 
-broken=0
+# One line per run: label, binary, arguments
+: > "$COV/run_list.txt"
 while read -r name top _; do
   binary=$COV/$name/V$top
   if [ "$(cat "$COV/$name/build.rc" 2> /dev/null)" != 0 ] || [ ! -x "$binary" ]; then
     printf '%-22s build failed, see %s\n' "$name" "$COV/$name/build.log" | tee -a "$COV/runs.txt"
-    broken=1
     continue
   fi
   case "$name" in
     top_small)
       for test in $TOP_TESTS_SMALL; do
-        run_one "small_$test" "$binary" "+seed=$SEED" "+test=$test"
+        echo "small_$test $binary +seed=$SEED +test=$test" >> "$COV/run_list.txt"
       done ;;
     top_default)
       for test in $TOP_TESTS_DEFAULT; do
-        run_one "default_$test" "$binary" "+seed=$SEED" "+test=$test"
+        echo "default_$test $binary +seed=$SEED +test=$test" >> "$COV/run_list.txt"
       done ;;
     *)
-      run_one "unit_$name" "$binary" ;;
+      echo "unit_$name $binary" >> "$COV/run_list.txt" ;;
   esac
 done < "$COV/builds.txt"
+
+# Runs side by side; a run is broken when it fails or writes no data
+xargs -P "$RUN_JOBS" -L 1 bash -c 'VRUN=($VRUN_TEXT); run_one "$@"' _ < "$COV/run_list.txt"
+broken=0
+grep -q "build failed" "$COV/runs.txt" && broken=1
+awk '$3 != "0" || $5 != "yes" { bad = 1 } END { exit !bad }' \
+  <(grep -v "build failed" "$COV/runs.txt") && broken=1
 
 top_built=0
 for name in top_small top_default; do

@@ -798,6 +798,11 @@ task automatic test_ring_regs();
   end
   host.enable(1);
   drain();
+  for (int unsigned i = 0; i < 8; i++) begin
+    bit [255:0] beat;
+    cgn_dram_read_beat(64'h03_0040_0000 + 64'(32 * i), beat);
+    tb_check(beat == '0, $sformatf("completion written at the refused CQ_BASE, entry %0d", i));
+  end
 
   // Disabled and idle, the writes are accepted and move the rings.
   host.enable(0);
