@@ -18,12 +18,13 @@ SEED=${SEED:-1}
 TOP_TESTS_SMALL=${TOP_TESTS_SMALL:-smoke}
 TOP_TESTS_DEFAULT=${TOP_TESTS_DEFAULT:-}
 RUN_TIMEOUT=${COV_RUN_TIMEOUT:-1800}
-BUILD_JOBS=2
+BUILD_JOBS=${COV_BUILD_JOBS:-2}
+BUILD_THREADS=${COV_BUILD_THREADS:-4}
 RUN_JOBS=${COV_RUN_JOBS:-6}
 
 # Coverage counters make some evaluation functions very large, and GCC takes over half an hour on them
 # unless Verilator splits them, so functions are split into small pieces
-VFLAGS=(--binary --timing -Wall -Wno-fatal --assert -O2 -j 4 --coverage-line --coverage-user --output-split-cfuncs 500 -Werror-IMPLICIT)
+VFLAGS=(--binary --timing -Wall -Wno-fatal --assert -O2 -j "$BUILD_THREADS" --coverage-line --coverage-user --output-split-cfuncs 500 -Werror-IMPLICIT)
 VRUN=(+verilator+rand+reset+2 "+verilator+seed+$SEED")
 
 mkdir -p "$COV/data"

@@ -632,7 +632,9 @@ task automatic test_slot_churn();
   while (!acquire_cycle.exists(desc.tag) && vif.cycle < limit) host.wait_cycles(8);
   churn_expect_cmd(SlotCmdRetire, 2, ImageGood, CmdResultOk);
   host.slot_status(2, data);
-  tb_info($sformatf("slot 2 after RETIRE: state %0d, %0d references", data[1:0], data[12:8]));
+  tb_check(data[1:0] == SlotRetiring && data[12:8] > 0, $sformatf(
+           "slot 2 state %0d with %0d references after RETIRE beside a running chunk", data[1:0],
+           data[12:8]));
   churn_drain();
   churn_wait_empty(2);
   churn_bring_up(2);
