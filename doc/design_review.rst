@@ -6,7 +6,8 @@ Caragana-NPU Design Review Record
 =======
 
 The architecture was reviewed before design work by reviewers who had no part in it. They worked concrete cases
-through it and recomputed its budgets. A second review of the plan added the cases of section 3. Each case below
+through it and recomputed its budgets. A second review of the plan added the cases of section 3, and a review of the rebuilt depthwise engine added those
+of section 4. Each case below
 held for the plan as first written, and the architecture was changed as stated.
 
 2 First Review
@@ -101,3 +102,39 @@ The cases of the second review are given in the following table.
      - High
      - VERIFY is accepted only after a LOAD that ended OK, and it clears the verified mark when it starts. The program CRC also covers the quality table.
      - ``slot_cmds`` top-level test
+
+4 Review of the Depthwise Change
+================================
+
+The depthwise engine was rebuilt to compute four output steps per lane with one tap per cycle, the scratchpad
+arbitration was changed to rotating priority, and the real-time budget was restated per chunk. One reviewer read the
+requirements and the changed plan. The cases are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 14
+     - Depthwise quads sent through the array's post-processing lanes wait while the pointwise last passes hold those lanes, a quarter of every block. The depthwise then needs about 9,728 cycles per 8,192-cycle block, about 24,600 cycles per chunk are lost, and a 64-channel DWPW layer runs fully serialized.
+     - High
+     - The depthwise engine keeps its own ArrayDim requantization lanes and its own parameter read port, and never shares the array's post-processing lanes.
+     - ``vpu`` unit test (depthwise rate with post-processing busy), ``perf`` top-level test (cycles per chunk, DW_WAIT)
+   * - 15
+     - The 80 percent busy target allowed stalls of up to 15 percent. At 220,000 array cycles that is 253,000 cycles per chunk, 7 percent over real time, and a design at exactly 80 percent busy is 10 percent over.
+     - High
+     - The binding budget is 236,300 cycles per 1,024-frame chunk with the 583-sample overlap. It is checked beside the 80 percent figure.
+     - ``perf`` top-level test (TARGET lines for cycles per chunk and the completion interval)
+   * - 16
+     - With a stride, the four consecutive input steps of a quad are the wrong steps, and at strides 2, 4 and 6 they fall into the same window bank.
+     - High
+     - The depthwise convolution has stride 1. VERIFY refuses a DWPW layer with a stride other than 1, and a strided separable block runs as a CONV layer.
+     - ``dw_stride_reject`` top-level test, ``mtab`` unit test
+   * - 17
+     - The depthwise engine's own reads had no halo rule. A 600-sample chunk after a 1,024-frame chunk reads the older chunk's steps at the right edge, and the error spreads through every DWPW layer.
+     - Medium
+     - Steps outside the input are zero taps and are never read, at both chunk edges and at time-block edges, as in the window reader.
+     - ``dw_edge`` top-level test (a 600-sample chunk right after a 5,120-sample chunk, checked by NumPy), ``dw`` unit test
