@@ -514,6 +514,29 @@ For a chunk of n samples x_0 to x_(n-1), the block computes the following values
 
 The y_i form the chunk's INT8 input.
 
+8.5 Scratchpad arbitration
+--------------------------
+
+Each of the SpadBanks banks takes one access per cycle. Six requesters meet at the banks: the two read ports of the
+window reader, the post-processing write, the residual read, the depthwise engine and cgn_sig. The window reader comes
+first. The other four share what it leaves of every bank, with a priority among them that rotates by one stream every
+cycle. Each of the four has a two-entry request queue, and a read returns its data two cycles after its grant.
+
+The window reader can keep one bank busy for as long as it has commands, so a shared stream whose request has been
+refused in 8 consecutive cycles is placed above the window reader on that bank until the request is granted. The
+bounds that follow from this are given in the following table.
+
+======================================================================================  ======
+Bound                                                                                   Cycles
+======================================================================================  ======
+Consecutive refusals after which a shared stream goes above the window reader           8
+Longest run of refusals of the request at the head of a shared stream's queue           11
+Longest run of cycles in which a request offered at a shared stream's port is held off  11
+======================================================================================  ======
+
+A request held off at its port has its valid high and its ready low. The bounds hold for any traffic, including every
+stream and the window reader requesting the same bank in every cycle.
+
 9 Decoder Lanes
 ===============
 

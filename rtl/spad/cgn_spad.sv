@@ -51,6 +51,11 @@ module cgn_spad
   localparam int unsigned RowWidth      = $clog2(BankDepth);
   localparam int unsigned StreamDepth   = 2;
   localparam int unsigned CountWidth    = $clog2(StreamDepth + 1);
+  localparam int unsigned NumShared     = 4;
+  localparam int unsigned RankWidth     = $clog2(NumShared);
+  localparam int unsigned StarveLimit   = 8;
+  localparam int unsigned WaitBound     = StarveLimit + NumShared - 1;
+  localparam int unsigned WaitWidth     = $clog2(WaitBound + 2);
 
   typedef logic [WordAddrWidth-1:0] word_addr_t;
   typedef logic [BankWidth-1:0] bank_t;
@@ -69,7 +74,7 @@ module cgn_spad
     row_t  row;
   } rd_entry_t;
 
-  // Requesters in priority order
+  // Requesters, the window ports first
   typedef enum int unsigned {
     ReqWinLo = 0,
     ReqWinHi = 1,
@@ -274,15 +279,115 @@ module cgn_spad
   end
 
   // ---------------------------------------------------------------------------
-  // Fixed-priority bank arbitration
+  // Bank arbitration
   // ---------------------------------------------------------------------------
+  // Every bank is given to the first valid requester in one order: shared
+  // streams that have waited StarveLimit cycles, then the window ports, then
+  // the other shared streams. Shared streams rank among themselves by urgency
+  // and a priority that rotates every cycle. Both parts of that rank are
+  // registered, so a grant is an AND of bank compares and flops.
+  // Entry [other][shared] is set when stream other outranks stream shared
+  typedef logic [NumShared-1:0][NumShared-1:0] beats_t;
+
+  function automatic beats_t rank_streams(logic [NumShared-1:0] urgent,
+                                          logic [RankWidth-1:0] rotate);
+    beats_t beats;
+    for (int shared = 0; shared < NumShared; shared++) begin
+      for (int other = 0; other < NumShared; other++) begin
+        logic [RankWidth-1:0] rank_shared;
+        logic [RankWidth-1:0] rank_other;
+        rank_shared = RankWidth'(shared) - rotate;
+        rank_other  = RankWidth'(other) - rotate;
+        if (urgent[other] != urgent[shared]) begin
+          beats[other][shared] = urgent[other];
+        end else begin
+          beats[other][shared] = (rank_other < rank_shared);
+        end
+      end
+    end
+    return beats;
+  endfunction
+
+  logic [NumReq-1:0]    same_bank [NumReq];
+  logic [NumShared-1:0] urgent_q;
+  logic [NumShared-1:0] urgent_d;
+  beats_t               beats_q;
+  beats_t               beats_d;
+  logic [RankWidth-1:0] rotate_q;
+  logic [RankWidth-1:0] rotate_d;
+  logic [WaitWidth-1:0] wait_q   [NumShared];
+  logic [WaitWidth-1:0] wait_d   [NumShared];
+
   always_comb begin
     for (int req = 0; req < NumReq; req++) begin
-      req_gnt[req] = req_valid[req];
-      for (int higher = 0; higher < req; higher++) begin
-        if (req_valid[higher] && (req_bank[higher] == req_bank[req])) begin
-          req_gnt[req] = 1'b0;
+      for (int other = 0; other < NumReq; other++) begin
+        same_bank[req][other] = (req_bank[req] == req_bank[other]);
+      end
+    end
+  end
+
+  always_comb begin
+    // Window ports
+    for (int port = ReqWinLo; port <= ReqWinHi; port++) begin
+      req_gnt[port] = req_valid[port];
+      for (int shared = 0; shared < NumShared; shared++) begin
+        if (req_valid[ReqPw+shared] && urgent_q[shared] && same_bank[ReqPw+shared][port]) begin
+          req_gnt[port] = 1'b0;
         end
+      end
+    end
+    if (req_valid[ReqWinLo] && same_bank[ReqWinLo][ReqWinHi]) begin
+      req_gnt[ReqWinHi] = 1'b0;
+    end
+
+    // Shared streams
+    for (int shared = 0; shared < NumShared; shared++) begin
+      req_gnt[ReqPw+shared] = req_valid[ReqPw+shared];
+      for (int port = ReqWinLo; port <= ReqWinHi; port++) begin
+        if (req_valid[port] && same_bank[port][ReqPw+shared] && !urgent_q[shared]) begin
+          req_gnt[ReqPw+shared] = 1'b0;
+        end
+      end
+      for (int other = 0; other < NumShared; other++) begin
+        if ((other != shared) && req_valid[ReqPw+other] && same_bank[ReqPw+other][ReqPw+shared]
+            && beats_q[other][shared]) begin
+          req_gnt[ReqPw+shared] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Wait counters and next ranks
+  assign rotate_d = rotate_q + 1'b1;
+
+  always_comb begin
+    for (int shared = 0; shared < NumShared; shared++) begin
+      if (!req_valid[ReqPw+shared] || req_gnt[ReqPw+shared]) begin
+        wait_d[shared] = '0;
+      end else if (wait_q[shared] != '1) begin
+        wait_d[shared] = wait_q[shared] + 1'b1;
+      end else begin
+        wait_d[shared] = wait_q[shared];
+      end
+      urgent_d[shared] = (wait_d[shared] >= WaitWidth'(StarveLimit));
+    end
+    beats_d = rank_streams(urgent_d, rotate_d);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+      urgent_q <= '0;
+      beats_q  <= rank_streams('0, '0);
+      for (int shared = 0; shared < NumShared; shared++) begin
+        wait_q[shared] <= '0;
+      end
+    end else begin
+      rotate_q <= rotate_d;
+      urgent_q <= urgent_d;
+      beats_q  <= beats_d;
+      for (int shared = 0; shared < NumShared; shared++) begin
+        wait_q[shared] <= wait_d[shared];
       end
     end
   end
@@ -405,6 +510,10 @@ module cgn_spad
     else $fatal(1, "cgn_spad needs a whole number of rows per bank");
     assert ((1 << BankWidth) == NumBanks)
     else $fatal(1, "cgn_spad bank count must be a power of two");
+    assert (NumReq - ReqPw == NumShared)
+    else $fatal(1, "cgn_spad shares its banks among %0d streams", NumShared);
+    assert (StarveLimit >= NumShared - 1)
+    else $fatal(1, "cgn_spad starvation limit is too short for its bound");
   end
 
   a_pw_stable :
@@ -459,10 +568,20 @@ module cgn_spad
   a_sg_writes_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sg_writes_q <= CountWidth'(StreamDepth));
 
-  // The window reader is never refused its low port
+  // The window reader is refused its low port only by a starved stream
   a_win_lo_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid[ReqWinLo] |-> req_gnt[ReqWinLo]);
+    req_valid[ReqWinLo] && !req_gnt[ReqWinLo] |-> |(urgent_q & req_valid[NumReq-1:ReqPw]));
+
+  // A stream is granted before it has been refused WaitBound + 1 times
+  for (genvar shared = 0; shared < NumShared; shared++) begin : g_wait_asserts
+    a_wait_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[shared] <= WaitWidth'(WaitBound));
+
+    a_wait_served :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wait_q[shared] == WaitWidth'(WaitBound) |-> req_gnt[ReqPw+shared]);
+  end
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_asserts
     logic [NumReq-1:0] bank_gnt;

@@ -22,6 +22,12 @@ module tb_cgn_spad_env
   localparam int unsigned NumWords  = Cfg.SpadBytes / Bytes;
   localparam int unsigned Quarter   = NumWords / 4;
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned NumBanks  = Cfg.SpadBanks;
+  localparam int unsigned BankWidth = $clog2(NumBanks);
+  localparam int unsigned WordWidth = $clog2(NumWords);
+  localparam int unsigned WaitLimit = 11;
+  localparam int unsigned NumShared = 4;
+  localparam int unsigned BankWords = 64;
 
   typedef logic [VecWidth-1:0] word_t;
 
@@ -30,7 +36,8 @@ module tb_cgn_spad_env
     PhaseInit,
     PhaseTraffic,
     PhaseFlush,
-    PhaseRate
+    PhaseRate,
+    PhaseConflict
   } phase_e;
 
   // ---------------------------------------------------------------------------
@@ -140,6 +147,26 @@ module tb_cgn_spad_env
   function automatic void ref_write(int unsigned word, word_t value);
     for (int b = 0; b < Bytes; b++) begin
       ref_mem[word*Bytes+b] = value[8*b+:8];
+    end
+  endfunction
+
+  // Bank of a word, as the scratchpad layout section gives it
+  function automatic int unsigned bank_of(int unsigned word);
+    int unsigned bank = word % NumBanks;
+    for (int bit_index = BankWidth; bit_index < WordWidth; bit_index++) begin
+      bank ^= ((word >> bit_index) & 1) << ((bit_index - BankWidth) % BankWidth);
+    end
+    return bank;
+  endfunction
+
+  // The first BankWords words of a region that sit in one bank
+  function automatic void bank_words(int unsigned bank, int unsigned first, int unsigned words,
+                                     ref int unsigned list[$]);
+    list.delete();
+    for (int unsigned word = first; word < first + words && list.size() < BankWords; word++) begin
+      if (bank_of(word) == bank) begin
+        list.push_back(word);
+      end
     end
   endfunction
 
@@ -312,6 +339,13 @@ module tb_cgn_spad_env
   logic        sg_fire;
   longint      vec_count;
   longint      cycle;
+  int unsigned ro_words [$];
+  int unsigned pw_words [$];
+  int unsigned dw_words [$];
+  int unsigned sg_words [$];
+  int unsigned stall_run [NumShared];
+  int unsigned stall_max [NumShared];
+  logic        stall_now [NumShared];
 
   function automatic logic go();
     return rnd_below(100) >= stall_pct;
@@ -347,6 +381,10 @@ module tb_cgn_spad_env
     pw_left       = 0;
     rr_lo         = 0;
     rr_words      = 0;
+    for (int stream = 0; stream < NumShared; stream++) begin
+      stall_run[stream] = 0;
+      stall_max[stream] = 0;
+    end
     forever begin
       @(negedge clk_i);
       cycle++;
@@ -445,12 +483,20 @@ module tb_cgn_spad_env
           pw_addr  = spad_addr_t'(2 * Quarter + rnd_below(Quarter));
           pw_wdata = rnd_word();
           pw_left--;
+        end else if (phase == PhaseConflict && pw_left != 0) begin
+          pw_valid = 1'b1;
+          pw_addr  = spad_addr_t'(pw_words[rnd_below(pw_words.size())]);
+          pw_wdata = rnd_word();
+          pw_left--;
         end
       end
 
       if (!rr_valid && rr_left != 0 && go()) begin
         rr_valid = 1'b1;
         rr_addr  = spad_addr_t'(rr_lo + rnd_below(rr_words));
+        if (phase == PhaseConflict) begin
+          rr_addr = spad_addr_t'(ro_words[rnd_below(ro_words.size())]);
+        end
         rr_left--;
       end
 
@@ -470,6 +516,16 @@ module tb_cgn_spad_env
             dw_addr = spad_addr_t'(3 * Quarter + rnd_below(Quarter / 2));
           end else begin
             dw_addr = spad_addr_t'(rnd_below(2 * Quarter));
+          end
+          dw_left--;
+        end else if (phase == PhaseConflict && dw_left != 0) begin
+          dw_valid = 1'b1;
+          dw_we    = rnd_below(2) == 0;
+          dw_wdata = rnd_word();
+          if (dw_we || rnd_below(2) == 0) begin
+            dw_addr = spad_addr_t'(dw_words[rnd_below(dw_words.size())]);
+          end else begin
+            dw_addr = spad_addr_t'(ro_words[rnd_below(ro_words.size())]);
           end
           dw_left--;
         end
@@ -492,6 +548,16 @@ module tb_cgn_spad_env
             sg_addr = spad_addr_t'(rnd_below(2 * Quarter));
           end
           sg_left--;
+        end else if (phase == PhaseConflict && sg_left != 0) begin
+          sg_valid = 1'b1;
+          sg_we    = rnd_below(2) == 0;
+          sg_wdata = rnd_word();
+          if (sg_we || rnd_below(2) == 0) begin
+            sg_addr = spad_addr_t'(sg_words[rnd_below(sg_words.size())]);
+          end else begin
+            sg_addr = spad_addr_t'(ro_words[rnd_below(ro_words.size())]);
+          end
+          sg_left--;
         end
       end
 
@@ -502,6 +568,18 @@ module tb_cgn_spad_env
       rr_fire  = rr_valid && rr_ready;
       dw_fire  = dw_valid && dw_ready;
       sg_fire  = sg_valid && sg_ready;
+
+      // Longest run of refused cycles at each shared port
+      stall_now[0] = pw_valid && !pw_ready;
+      stall_now[1] = rr_valid && !rr_ready;
+      stall_now[2] = dw_valid && !dw_ready;
+      stall_now[3] = sg_valid && !sg_ready;
+      for (int stream = 0; stream < NumShared; stream++) begin
+        stall_run[stream] = stall_now[stream] ? stall_run[stream] + 1 : 0;
+        if (phase == PhaseConflict && stall_run[stream] > stall_max[stream]) begin
+          stall_max[stream] = stall_run[stream];
+        end
+      end
     end
   end
 
@@ -579,6 +657,66 @@ module tb_cgn_spad_env
       passed++;
     end
     phase = PhaseTraffic;
+  endtask
+
+  // Every stream and the window reader on one bank in every cycle
+  task automatic bank_conflict(int unsigned bank, int unsigned commands);
+    string names[NumShared] = '{"pw", "rr", "dw", "sg"};
+    cgn_win_cmd_t cmd;
+    longint first_cycle;
+    longint vectors;
+    wait_idle();
+    bank_words(bank, 0, 2 * Quarter, ro_words);
+    bank_words(bank, 2 * Quarter, Quarter, pw_words);
+    bank_words(bank, 3 * Quarter, Quarter / 2, dw_words);
+    bank_words(bank, 3 * Quarter + Quarter / 2, Quarter / 2, sg_words);
+    for (int stream = 0; stream < NumShared; stream++) begin
+      stall_max[stream] = 0;
+    end
+
+    // One fresh word per vector, so the reader fetches in every cycle
+    for (int i = 0; i < commands; i++) begin
+      cmd       = '0;
+      cmd.base  = spad_addr_t'(ro_words[rnd_below(ro_words.size())] * Bytes);
+      cmd.count = 10'd1;
+      cmd.limit = spad_addr_t'(Bytes);
+      cmd.width = 9'(Bytes);
+      cmd_queue.push_back(cmd);
+    end
+    full_rate = 1'b1;
+    stall_pct = 0;
+    pw_left   = 1_000_000;
+    rr_left   = 1_000_000;
+    dw_left   = 1_000_000;
+    sg_left   = 1_000_000;
+    phase     = PhaseConflict;
+    first_cycle = cycle;
+    vectors     = vec_count;
+    while (cmd_queue.size() != 0 || win_cmd_valid) begin
+      @(posedge clk_i);
+    end
+    pw_left   = 0;
+    rr_left   = 0;
+    dw_left   = 0;
+    sg_left   = 0;
+    wait_idle();
+    phase     = PhaseTraffic;
+    full_rate = 1'b0;
+    stall_pct = 30;
+
+    $display("[spad A=%0d] bank %0d conflict: %0.3f window vectors per cycle", Bytes, bank,
+             real'(vec_count - vectors) / real'(cycle - first_cycle));
+    for (int stream = 0; stream < NumShared; stream++) begin
+      $display("TARGET spad_wait_%s_a%0d_bank%0d measured=%0d limit=%0d %s", names[stream], Bytes,
+               bank, stall_max[stream], WaitLimit, (stall_max[stream] <= WaitLimit) ? "PASS" : "FAIL");
+      if (stall_max[stream] > WaitLimit) begin
+        fail($sformatf("%s waited %0d cycles on bank %0d", names[stream], stall_max[stream], bank));
+      end else if (stall_max[stream] == 0) begin
+        fail($sformatf("%s never met a conflict on bank %0d", names[stream], bank));
+      end else begin
+        passed++;
+      end
+    end
   endtask
 
   initial begin
@@ -684,6 +822,14 @@ module tb_cgn_spad_env
     cmd.start = 22'(7);
     measure_rate("1536-byte steps", cmd, 30, 1'b0);
 
+    // Starvation bound
+    bank_conflict(0, 3000);
+    bank_conflict(NumBanks - 1 - rnd_below(NumBanks - 1), 3000);
+
+    // Everything the conflicts wrote reads back
+    rr_lo    = 2 * Quarter;
+    rr_words = 2 * Quarter;
+    rr_left  = 400;
     wait_idle();
     done_o = 1'b1;
   end
