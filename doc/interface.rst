@@ -94,18 +94,25 @@ RawAreas    16           2                Raw sample areas in the staging area
 Registers are 32 bits wide at 4-byte aligned offsets. An access must use all four byte strobes. The outcomes of other
 accesses are given in the following table.
 
-==========================================  ====================================================
-Access                                      Outcome
-==========================================  ====================================================
-Unmapped offset                             SLVERR, read data 0
-Write to a read-only register               SLVERR, no effect
-Read of a write-only register               OKAY, data 0
-Write with WSTRB other than 0xF             SLVERR, no effect
-Write of a value a field does not allow     SLVERR, no effect
-==========================================  ====================================================
+======================================================================  ================================================
+Access                                                                  Outcome
+======================================================================  ================================================
+Unmapped offset                                                         SLVERR, read data 0
+Write to a read-only register                                           SLVERR, no effect
+Read of a write-only register                                           OKAY, data 0
+Write with WSTRB other than 0xF                                         SLVERR, no effect
+Write of a value a field does not allow                                 SLVERR, no effect
+Write of a ring register unless ENABLE is clear and STATUS.IDLE is set  SLVERR, no effect
+======================================================================  ================================================
+
+The ring registers are SQ_BASE_LO, SQ_BASE_HI, SQ_SIZE, CQ_BASE_LO, CQ_BASE_HI and CQ_SIZE. They can be written only
+at a clean point (section 4.3). A write refused for this reason leaves every register as it was, and chunks, result
+writes and completion writes still in flight go on with the ring values they started with. The block's DRAM accesses
+are therefore the same as without the write.
 
 A read and a write that arrive in the same cycle are served write first, so the read returns the value after the
-write.
+write. This includes the effects of the write on other registers, for example SQ_HEAD and SQ_TAIL read as zero with a
+write of SQ_SIZE, and STATUS.HALTED reads as clear with a write that sets ENABLE.
 
 4.2 Register map
 ----------------
@@ -126,14 +133,14 @@ Offset  Name                Acc    Fields
 0x020   EVENTS              W1C    [5:0] event flags (0), section 4.4
 0x024   EVENT_EN            RW     [5:0] event enables (0)
 0x028   COUNTER_CLEAR       WO     Bit i clears counter i
-0x030   SQ_BASE_LO          RW     [31:5] submission ring address bits 31:5 (0). SLVERR while ENABLE.
-0x034   SQ_BASE_HI          RW     [7:0] submission ring address bits 39:32 (0). SLVERR while ENABLE.
-0x038   SQ_SIZE             RW     [15:0] entries, 2 to 32,768 (0). SLVERR while ENABLE or out of range.
+0x030   SQ_BASE_LO          RW     [31:5] submission ring address bits 31:5 (0). Ring register.
+0x034   SQ_BASE_HI          RW     [7:0] submission ring address bits 39:32 (0). Ring register.
+0x038   SQ_SIZE             RW     [15:0] entries, 2 to 32,768 (0). Ring register.
 0x03C   SQ_TAIL             RW     [15:0] producer index, the doorbell (0). SLVERR if >= SQ_SIZE.
 0x040   SQ_HEAD             RO     [15:0] next entry to dispatch (0)
-0x050   CQ_BASE_LO          RW     [31:5] completion ring address bits 31:5 (0). SLVERR while ENABLE.
-0x054   CQ_BASE_HI          RW     [7:0] completion ring address bits 39:32 (0). SLVERR while ENABLE.
-0x058   CQ_SIZE             RW     [15:0] entries, 2 to 32,768 (0). SLVERR while ENABLE or out of range.
+0x050   CQ_BASE_LO          RW     [31:5] completion ring address bits 31:5 (0). Ring register.
+0x054   CQ_BASE_HI          RW     [7:0] completion ring address bits 39:32 (0). Ring register.
+0x058   CQ_SIZE             RW     [15:0] entries, 2 to 32,768 (0). Ring register.
 0x05C   CQ_HEAD             RW     [15:0] consumer index (0). SLVERR if >= CQ_SIZE.
 0x060   CQ_TAIL             RO     [15:0] next entry the block writes (0)
 0x070   SLOT_CMD            WO     [2:0] command, [15:8] slot (section 7)

@@ -142,6 +142,7 @@ module cgn_regs
   logic            [         15:0] cq_size_q;
   logic            [         15:0] cq_head_q;
   logic                            cq_reset_q;
+  logic                            enable_rise_q;
   logic            [NumEvents-1:0] events_q;
   logic            [NumEvents-1:0] event_en_q;
   logic            [         31:0] counters_q        [NumCounters];
@@ -226,7 +227,14 @@ module cgn_regs
 
   write_strobe_t wr;
   logic ring_size_ok;
+  logic ring_locked;
   logic slot_op_ok;
+  logic status_idle;
+
+  assign status_idle = !cmd_busy_i && dma_idle_i && seq_idle_i && !load_busy_i;
+
+  // Ring bases and sizes change only at a clean point, with nothing left in flight that uses them
+  assign ring_locked = enable_q || !status_idle;
 
   // Range checks look at the field bits only, as unused bits are ignored on writes
   assign ring_size_ok = (write_data[15:0] == '0) ||
@@ -252,15 +260,15 @@ module cgn_regs
       RegCounterClear: wr.counter_clear = 1'b1;
       RegSqBaseLo: begin
         wr.sq_base_lo = 1'b1;
-        refused       = enable_q;
+        refused       = ring_locked;
       end
       RegSqBaseHi: begin
         wr.sq_base_hi = 1'b1;
-        refused       = enable_q;
+        refused       = ring_locked;
       end
       RegSqSize: begin
         wr.sq_size = 1'b1;
-        refused    = enable_q || !ring_size_ok;
+        refused    = ring_locked || !ring_size_ok;
       end
       RegSqTail: begin
         wr.sq_tail = 1'b1;
@@ -268,15 +276,15 @@ module cgn_regs
       end
       RegCqBaseLo: begin
         wr.cq_base_lo = 1'b1;
-        refused       = enable_q;
+        refused       = ring_locked;
       end
       RegCqBaseHi: begin
         wr.cq_base_hi = 1'b1;
-        refused       = enable_q;
+        refused       = ring_locked;
       end
       RegCqSize: begin
         wr.cq_size = 1'b1;
-        refused    = enable_q || !ring_size_ok;
+        refused    = ring_locked || !ring_size_ok;
       end
       RegCqHead: begin
         wr.cq_head = 1'b1;
@@ -322,6 +330,7 @@ module cgn_regs
       cq_size_q     <= '0;
       cq_head_q     <= '0;
       cq_reset_q    <= 1'b0;
+      enable_rise_q <= 1'b0;
       event_en_q    <= '0;
       model_addr_q  <= '0;
       beam_staged_q <= BeamReset;
@@ -329,8 +338,9 @@ module cgn_regs
       beam_active_q <= BeamReset;
       mad_active_q  <= MadReset;
     end else begin
-      sq_reset_q <= wr.sq_size;
-      cq_reset_q <= wr.cq_size;
+      sq_reset_q    <= wr.sq_size;
+      cq_reset_q    <= wr.cq_size;
+      enable_rise_q <= wr.ctrl && write_data[0] && !enable_q;
       if (wr.ctrl) begin
         enable_q <= write_data[0];
       end
@@ -510,6 +520,17 @@ module cgn_regs
   // ---------------------------------------------------------------------------
   // Read decode
   // ---------------------------------------------------------------------------
+  // The command unit applies a ring reset or a restart one cycle after the
+  // write, which is the cycle in which a read taken with the write is decoded.
+  // Those reads are given the values after the write here.
+  logic        shown_halted;
+  logic [15:0] shown_sq_head;
+  logic [15:0] shown_cq_tail;
+
+  assign shown_halted  = halted_i && !enable_rise_q;
+  assign shown_sq_head = sq_reset_q ? '0 : sq_head_i;
+  assign shown_cq_tail = cq_reset_q ? '0 : cq_tail_i;
+
   always_comb begin
     logic [11:0] offset;
     offset     = read_offset_q;
@@ -522,8 +543,7 @@ module cgn_regs
       RegCfgLimits: read_value = {8'(Cfg.RawAreas), 8'(Cfg.RobDepth), 8'(Cfg.MaxLayers), 8'(Cfg.MaxBeam)};
       RegCfgChunk: read_value = {16'(Cfg.MaxFrames), 16'(Cfg.MaxSamples)};
       RegCtrl: read_value = 32'(enable_q);
-      RegStatus:
-      read_value = {29'd0, load_busy_i, halted_i, !cmd_busy_i && dma_idle_i && seq_idle_i && !load_busy_i};
+      RegStatus: read_value = {29'd0, load_busy_i, shown_halted, status_idle};
       RegCqErrIndex: read_value = 32'(err_index_i);
       RegEvents: read_value = 32'(events_q);
       RegEventEn: read_value = 32'(event_en_q);
@@ -532,12 +552,12 @@ module cgn_regs
       RegSqBaseHi: read_value = 32'(sq_base_q[39:32]);
       RegSqSize: read_value = 32'(sq_size_q);
       RegSqTail: read_value = 32'(sq_tail_q);
-      RegSqHead: read_value = 32'(sq_head_i);
+      RegSqHead: read_value = 32'(shown_sq_head);
       RegCqBaseLo: read_value = {cq_base_q[31:5], 5'd0};
       RegCqBaseHi: read_value = 32'(cq_base_q[39:32]);
       RegCqSize: read_value = 32'(cq_size_q);
       RegCqHead: read_value = 32'(cq_head_q);
-      RegCqTail: read_value = 32'(cq_tail_i);
+      RegCqTail: read_value = 32'(shown_cq_tail);
       RegSlotCmd: read_value = '0;
       RegSlotCmdResult: read_value = {slot_pending_q, 29'd0, slot_result_q};
       RegSlotModelLo: read_value = {model_addr_q[31:5], 5'd0};
@@ -672,6 +692,16 @@ module cgn_regs
 
   a_mad_nonzero :
   assert property (@(posedge clk_i) !rst_ni || mad_active_q != '0);
+
+  // A ring register changes only while disabled and idle
+  a_ring_write_clean :
+  assert property (@(posedge clk_i)
+    !rst_ni || !(wr.sq_base_lo || wr.sq_base_hi || wr.sq_size || wr.cq_base_lo || wr.cq_base_hi
+                 || wr.cq_size) || (!enable_q && status_idle));
+
+  // Nothing is accepted in reset
+  a_no_accept_in_reset :
+  assert property (@(posedge clk_i) rst_ni || !(reg_rsp_o.aw_ready || reg_rsp_o.w_ready || reg_rsp_o.ar_ready));
 
   a_read_order :
   assert property (@(posedge clk_i) !rst_ni || !read_pend_q || !r_valid_q || reg_req_i.r_ready);

@@ -156,6 +156,10 @@ module tb_cgn_regs;
   int unsigned        m_mad_active;
   bit                 m_sq_reset;
   bit                 m_cq_reset;
+  bit                 m_enable_rise;
+  bit                 m_sq_reset_seen;
+  bit                 m_cq_reset_seen;
+  bit                 m_enable_rise_seen;
   bit                 m_slot_pulse;
   bit                 m_bad_op;
   bit                 m_bad_op_now;
@@ -181,6 +185,10 @@ module tb_cgn_regs;
     m_mad_active   = 1;
     m_sq_reset     = 0;
     m_cq_reset     = 0;
+    m_enable_rise  = 0;
+    m_sq_reset_seen    = 0;
+    m_cq_reset_seen    = 0;
+    m_enable_rise_seen = 0;
     m_slot_pulse   = 0;
     m_bad_op       = 0;
     m_bad_op_now   = 0;
@@ -192,30 +200,39 @@ module tb_cgn_regs;
   endtask
 
   // Apply one accepted write; returns the response it must get
+  function automatic bit block_idle();
+    return !cmd_busy && dma_idle && seq_idle && !load_busy;
+  endfunction
+
   function automatic logic [1:0] model_write(logic [31:0] addr, logic [31:0] data, logic [3:0] strb,
                                              ref logic [13:0] clear, ref logic [5:0] w1c);
     logic [11:0] off;
     bit          size_ok;
+    bit          locked;
     off     = addr[11:0];
+    locked  = m_enable || !block_idle();
     size_ok = (data[15:0] == 0) || (data[15:0] >= 2 && data[15:0] <= 32768);
     if (addr[1:0] != 0 || strb != 4'hF) begin
       return AxiRespSlverr;
     end
     case (off)
-      12'h014: m_enable = data[0];
+      12'h014: begin
+        m_enable_rise = data[0] && !m_enable;
+        m_enable      = data[0];
+      end
       12'h020: w1c = data[5:0];
       12'h024: m_event_en = data[5:0];
       12'h028: clear = data[13:0];
       12'h030: begin
-        if (m_enable) return AxiRespSlverr;
+        if (locked) return AxiRespSlverr;
         m_sq_base[31:5] = data[31:5];
       end
       12'h034: begin
-        if (m_enable) return AxiRespSlverr;
+        if (locked) return AxiRespSlverr;
         m_sq_base[39:32] = data[7:0];
       end
       12'h038: begin
-        if (m_enable || !size_ok) return AxiRespSlverr;
+        if (locked || !size_ok) return AxiRespSlverr;
         m_sq_size  = data[15:0];
         m_sq_tail  = 0;
         m_sq_reset = 1;
@@ -225,15 +242,15 @@ module tb_cgn_regs;
         m_sq_tail = data[15:0];
       end
       12'h050: begin
-        if (m_enable) return AxiRespSlverr;
+        if (locked) return AxiRespSlverr;
         m_cq_base[31:5] = data[31:5];
       end
       12'h054: begin
-        if (m_enable) return AxiRespSlverr;
+        if (locked) return AxiRespSlverr;
         m_cq_base[39:32] = data[7:0];
       end
       12'h058: begin
-        if (m_enable || !size_ok) return AxiRespSlverr;
+        if (locked || !size_ok) return AxiRespSlverr;
         m_cq_size  = data[15:0];
         m_cq_head  = 0;
         m_cq_reset = 1;
@@ -288,7 +305,7 @@ module tb_cgn_regs;
       12'h00C: v = {8'(Cfg.RawAreas), 8'(Cfg.RobDepth), 8'(Cfg.MaxLayers), 8'(Cfg.MaxBeam)};
       12'h010: v = {16'(Cfg.MaxFrames), 16'(Cfg.MaxSamples)};
       12'h014: v = 32'(m_enable);
-      12'h018: v = {29'd0, load_busy, halted, !cmd_busy && dma_idle && seq_idle && !load_busy};
+      12'h018: v = {29'd0, load_busy, halted && !m_enable_rise_seen, block_idle()};
       12'h01C: v = 32'(err_index);
       12'h020: v = 32'(m_events);
       12'h024: v = 32'(m_event_en);
@@ -297,12 +314,12 @@ module tb_cgn_regs;
       12'h034: v = 32'(m_sq_base[39:32]);
       12'h038: v = m_sq_size;
       12'h03C: v = m_sq_tail;
-      12'h040: v = 32'(sq_head);
+      12'h040: v = m_sq_reset_seen ? 0 : 32'(sq_head);
       12'h050: v = {m_cq_base[31:5], 5'd0};
       12'h054: v = 32'(m_cq_base[39:32]);
       12'h058: v = m_cq_size;
       12'h05C: v = m_cq_head;
-      12'h060: v = 32'(cq_tail);
+      12'h060: v = m_cq_reset_seen ? 0 : 32'(cq_tail);
       12'h070: v = 0;
       12'h074: v = {m_slot_pending, 29'd0, m_slot_result};
       12'h078: v = {m_model[31:5], 5'd0};
@@ -469,6 +486,12 @@ module tb_cgn_regs;
       dma_idle  = chance(50);
       seq_idle  = chance(50);
       load_busy = chance(30);
+      if (chance(50)) begin
+        cmd_busy  = 0;
+        dma_idle  = 1;
+        seq_idle  = 1;
+        load_busy = 0;
+      end
       for (int s = 0; s < int'(NumSlots); s++) begin
         slot_info[s]          = '0;
         slot_info[s].state    = cgn_slot_state_e'(rnd(4));
@@ -516,9 +539,13 @@ module tb_cgn_regs;
       slot_rsp_armed = 1;
       slot_rsp_delay = rnd(2);
     end
-    m_sq_reset   = 0;
-    m_cq_reset   = 0;
-    m_slot_pulse = 0;
+    m_sq_reset_seen    = m_sq_reset;
+    m_cq_reset_seen    = m_cq_reset;
+    m_enable_rise_seen = m_enable_rise;
+    m_sq_reset         = 0;
+    m_cq_reset         = 0;
+    m_enable_rise      = 0;
+    m_slot_pulse       = 0;
     m_bad_op_now = m_bad_op;
     m_bad_op     = 0;
 
@@ -612,6 +639,237 @@ module tb_cgn_regs;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Directed checks
+  // ---------------------------------------------------------------------------
+  localparam logic [11:0] OffCtrl      = 12'h014;
+  localparam logic [11:0] OffStatus    = 12'h018;
+  localparam logic [11:0] OffEventEn   = 12'h024;
+  localparam logic [11:0] OffClear     = 12'h028;
+  localparam logic [11:0] OffSqBaseLo  = 12'h030;
+  localparam logic [11:0] OffSqBaseHi  = 12'h034;
+  localparam logic [11:0] OffSqSize    = 12'h038;
+  localparam logic [11:0] OffSqTail    = 12'h03C;
+  localparam logic [11:0] OffSqHead    = 12'h040;
+  localparam logic [11:0] OffCqBaseLo  = 12'h050;
+  localparam logic [11:0] OffCqBaseHi  = 12'h054;
+  localparam logic [11:0] OffCqSize    = 12'h058;
+  localparam logic [11:0] OffCqHead    = 12'h05C;
+  localparam logic [11:0] OffCqTail    = 12'h060;
+  localparam logic [11:0] OffBeam      = 12'h0A0;
+  localparam logic [11:0] OffMad       = 12'h0A4;
+  localparam logic [11:0] OffCommit    = 12'h0A8;
+  localparam logic [11:0] OffBeamAct   = 12'h0AC;
+  localparam logic [11:0] OffCycles    = 12'h120;
+  localparam int unsigned RspTimeout   = 8;
+
+  function automatic void inputs_idle();
+    cmd_busy  = 0;
+    dma_idle  = 1;
+    seq_idle  = 1;
+    load_busy = 0;
+    halted    = 0;
+    sq_head   = 0;
+    cq_tail   = 0;
+  endfunction
+
+  // Called just after a negedge. The write and the read are presented together
+  // and both must be taken at the coming edge.
+  task automatic lite_pair(string what, bit do_write, logic [11:0] waddr, logic [31:0] wdata,
+                           bit do_read, logic [11:0] raddr, output logic [1:0] bresp,
+                           output logic [31:0] rdata, output logic [1:0] rresp);
+    bit got_b;
+    bit got_r;
+    req.aw_valid = do_write;
+    req.aw.addr  = 32'(waddr);
+    req.w_valid  = do_write;
+    req.w.data   = wdata;
+    req.w.strb   = 4'hF;
+    req.ar_valid = do_read;
+    req.ar.addr  = 32'(raddr);
+    req.b_ready  = 1'b1;
+    req.r_ready  = 1'b1;
+    #1;
+    check((!do_write || (rsp.aw_ready && rsp.w_ready)) && (!do_read || rsp.ar_ready),
+          {what, ": taken in the cycle it is presented"});
+    @(negedge clk);
+    req.aw_valid = 1'b0;
+    req.w_valid  = 1'b0;
+    req.ar_valid = 1'b0;
+    got_b        = !do_write;
+    got_r        = !do_read;
+    bresp        = AxiRespOkay;
+    rdata        = '0;
+    rresp        = AxiRespOkay;
+    for (int waited = 0; waited < RspTimeout && !(got_b && got_r); waited++) begin
+      #1;
+      if (!got_b && rsp.b_valid) begin
+        got_b = 1;
+        bresp = rsp.b_resp;
+      end
+      if (!got_r && rsp.r_valid) begin
+        got_r = 1;
+        rdata = rsp.r.data;
+        rresp = rsp.r.resp;
+      end
+      @(negedge clk);
+    end
+    check(got_b && got_r, {what, ": response received"});
+  endtask
+
+  task automatic lite_write(string what, logic [11:0] addr, logic [31:0] data, logic [1:0] want);
+    logic [ 1:0] bresp;
+    logic [31:0] rdata;
+    logic [ 1:0] rresp;
+    lite_pair(what, 1, addr, data, 0, '0, bresp, rdata, rresp);
+    check(bresp == want, $sformatf("%s: write response %0d, want %0d", what, bresp, want));
+  endtask
+
+  task automatic lite_read(string what, logic [11:0] addr, logic [31:0] want);
+    logic [ 1:0] bresp;
+    logic [31:0] rdata;
+    logic [ 1:0] rresp;
+    lite_pair(what, 0, '0, '0, 1, addr, bresp, rdata, rresp);
+    check(rresp == AxiRespOkay && rdata == want,
+          $sformatf("%s: read %0d %h, want 0 %h", what, rresp, rdata, want));
+  endtask
+
+  // Write and read in the same cycle; the read must see the value after the write
+  task automatic same_cycle(string what, logic [11:0] waddr, logic [31:0] wdata, logic [11:0] raddr,
+                            logic [31:0] want);
+    logic [ 1:0] bresp;
+    logic [31:0] rdata;
+    logic [ 1:0] rresp;
+    lite_pair(what, 1, waddr, wdata, 1, raddr, bresp, rdata, rresp);
+    check(bresp == AxiRespOkay, $sformatf("%s: write response %0d", what, bresp));
+    check(rresp == AxiRespOkay && rdata == want,
+          $sformatf("%s: read %0d %h, want 0 %h", what, rresp, rdata, want));
+  endtask
+
+  // Reset held for some cycles with every request valid, then released at a negedge
+  task automatic reset_with_requests(logic [11:0] addr);
+    @(negedge clk);
+    rst_n        = 1'b0;
+    req.aw_valid = 1'b1;
+    req.aw.addr  = 32'(addr);
+    req.w_valid  = 1'b1;
+    req.w.data   = 32'h3F;
+    req.w.strb   = 4'hF;
+    req.ar_valid = 1'b1;
+    req.ar.addr  = 32'(addr);
+    req.b_ready  = 1'b1;
+    req.r_ready  = 1'b1;
+    for (int held = 0; held < 4; held++) begin
+      #1;
+      check(!rsp.aw_ready && !rsp.w_ready && !rsp.ar_ready, "no transfer taken in reset");
+      check(!rsp.b_valid && !rsp.r_valid && !slot_cmd_valid, "no response or command in reset");
+      @(negedge clk);
+    end
+    req.aw_valid = 1'b0;
+    req.w_valid  = 1'b0;
+    req.ar_valid = 1'b0;
+    rst_n        = 1'b1;
+  endtask
+
+  task automatic directed();
+    inputs_idle();
+
+    // Read in the first cycle after reset
+    reset_with_requests(OffEventEn);
+    lite_read("first-cycle read", 12'h000, 32'h4347_4E01);
+
+    // Write in the first cycle after reset
+    reset_with_requests(OffEventEn);
+    lite_write("first-cycle write", OffEventEn, 32'h2A, AxiRespOkay);
+    lite_read("first-cycle write read back", OffEventEn, 32'h2A);
+
+    // Write and read of one register in the first cycle after reset
+    reset_with_requests(OffEventEn);
+    same_cycle("first-cycle write and read", OffEventEn, 32'h15, OffEventEn, 32'h15);
+
+    // Same register, same cycle
+    same_cycle("same register EVENT_EN", OffEventEn, 32'h2A, OffEventEn, 32'h2A);
+    same_cycle("same register BEAM_WIDTH", OffBeam, 32'd5, OffBeam, 32'd5);
+    same_cycle("same register CTRL", OffCtrl, 32'd1, OffCtrl, 32'd1);
+    lite_write("disable", OffCtrl, 32'd0, AxiRespOkay);
+
+    // Different registers, same cycle, where the write changes the register read
+    lite_write("SQ_SIZE", OffSqSize, 32'd16, AxiRespOkay);
+    lite_write("SQ_TAIL", OffSqTail, 32'd9, AxiRespOkay);
+    same_cycle("SQ_SIZE clears SQ_TAIL", OffSqSize, 32'd16, OffSqTail, 32'd0);
+    sq_head = 16'd7;
+    same_cycle("SQ_SIZE clears SQ_HEAD", OffSqSize, 32'd16, OffSqHead, 32'd0);
+    lite_read("SQ_HEAD from the command unit", OffSqHead, 32'd7);
+    lite_write("CQ_SIZE", OffCqSize, 32'd8, AxiRespOkay);
+    lite_write("CQ_HEAD", OffCqHead, 32'd3, AxiRespOkay);
+    same_cycle("CQ_SIZE clears CQ_HEAD", OffCqSize, 32'd8, OffCqHead, 32'd0);
+    cq_tail = 16'd5;
+    same_cycle("CQ_SIZE clears CQ_TAIL", OffCqSize, 32'd8, OffCqTail, 32'd0);
+    lite_read("CQ_TAIL from the command unit", OffCqTail, 32'd5);
+    same_cycle("COUNTER_CLEAR of CYCLES", OffClear, 32'h100, OffCycles, 32'd1);
+    lite_write("staged beam width", OffBeam, 32'd3, AxiRespOkay);
+    same_cycle("COMMIT", OffCommit, 32'd1, OffBeamAct, 32'd3);
+    halted = 1'b1;
+    same_cycle("ENABLE clears HALTED", OffCtrl, 32'd1, OffStatus, 32'd1);
+    halted = 1'b0;
+    lite_write("disable", OffCtrl, 32'd0, AxiRespOkay);
+
+    // Different registers, same cycle, unrelated
+    same_cycle("MAD_FLOOR with BEAM_WIDTH", OffMad, 32'd77, OffBeam, 32'd3);
+    same_cycle("BEAM_WIDTH with MAD_FLOOR", OffBeam, 32'd4, OffMad, 32'd77);
+
+    // Ring registers while work is outstanding: refused, no effect
+    lite_write("SQ_BASE_LO set", OffSqBaseLo, 32'h1000, AxiRespOkay);
+    lite_write("CQ_BASE_LO set", OffCqBaseLo, 32'h2000, AxiRespOkay);
+    for (int cause = 0; cause < 5; cause++) begin
+      string name;
+      inputs_idle();
+      case (cause)
+        0: begin
+          name = "ENABLE set";
+          lite_write("enable", OffCtrl, 32'd1, AxiRespOkay);
+        end
+        1: begin
+          name     = "command unit busy";
+          cmd_busy = 1;
+        end
+        2: begin
+          name     = "AXI outstanding";
+          dma_idle = 0;
+        end
+        3: begin
+          name     = "sequencer busy";
+          seq_idle = 0;
+        end
+        default: begin
+          name      = "load running";
+          load_busy = 1;
+        end
+      endcase
+      lite_write({name, ": SQ_BASE_LO"}, OffSqBaseLo, 32'h3000, AxiRespSlverr);
+      lite_write({name, ": SQ_BASE_HI"}, OffSqBaseHi, 32'h12, AxiRespSlverr);
+      lite_write({name, ": SQ_SIZE"}, OffSqSize, 32'd4, AxiRespSlverr);
+      lite_write({name, ": CQ_BASE_LO"}, OffCqBaseLo, 32'h4000, AxiRespSlverr);
+      lite_write({name, ": CQ_BASE_HI"}, OffCqBaseHi, 32'h34, AxiRespSlverr);
+      lite_write({name, ": CQ_SIZE"}, OffCqSize, 32'd4, AxiRespSlverr);
+      check(sq_base == 40'h1000 && sq_size == 16'd16 && cq_base == 40'h2000 && cq_size == 16'd8,
+            {name, ": ring outputs unchanged"});
+      lite_read({name, ": SQ_BASE_LO unchanged"}, OffSqBaseLo, 32'h1000);
+      lite_read({name, ": SQ_SIZE unchanged"}, OffSqSize, 32'd16);
+      lite_read({name, ": CQ_BASE_LO unchanged"}, OffCqBaseLo, 32'h2000);
+      lite_read({name, ": CQ_SIZE unchanged"}, OffCqSize, 32'd8);
+      if (cause == 0) begin
+        lite_write("disable", OffCtrl, 32'd0, AxiRespOkay);
+      end
+    end
+    inputs_idle();
+    lite_write("idle: SQ_BASE_LO", OffSqBaseLo, 32'h3000, AxiRespOkay);
+    lite_write("idle: CQ_SIZE", OffCqSize, 32'd4, AxiRespOkay);
+    lite_read("idle: SQ_BASE_LO taken", OffSqBaseLo, 32'h3000);
+    lite_read("idle: CQ_SIZE taken", OffCqSize, 32'd4);
+    req = '0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Clock, reset and main loop
   // ---------------------------------------------------------------------------
   initial begin
@@ -659,8 +917,9 @@ module tb_cgn_regs;
     slot_rsp_delay = 0;
     model_reset();
 
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    directed();
+    reset_with_requests(12'h000);
+    req = '0;
 
     while (cycle < Cycles) begin
       if (cycle != 0) begin
