@@ -286,6 +286,7 @@ module cgn_spad
   // the other shared streams. Shared streams rank among themselves by urgency
   // and a priority that rotates every cycle. Both parts of that rank are
   // registered, so a grant is an AND of bank compares and flops.
+
   // Entry [other][shared] is set when stream other outranks stream shared
   typedef logic [NumShared-1:0][NumShared-1:0] beats_t;
 

@@ -691,6 +691,18 @@ module tb_cgn_cmd;
     end
   end
 
+  // STATUS.IDLE relies on busy covering every chunk, descriptor read and
+  // completion write the unit still has outstanding
+  int unsigned busy_checks;
+  task automatic check_busy();
+    if (rst_n && (disp_seq != cpl_seq || dreads.size() != 0 || cw_have_req || cw_have_dat ||
+                  cw_rsp_pending)) begin
+      check(busy, $sformatf("busy low with work outstanding: dispatched %0d, completed %0d",
+                            disp_seq, cpl_seq));
+      busy_checks++;
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
@@ -772,6 +784,7 @@ module tb_cgn_cmd;
       cycle++;
       sample_cycle();
       @(negedge clk);
+      check_busy();
     end
   endtask
 
@@ -779,6 +792,7 @@ module tb_cgn_cmd;
     passed  = 0;
     failed  = 0;
     n_halts = 0;
+    busy_checks = 0;
     for (int i = 0; i < 8; i++) n_status[i] = 0;
     cycle = 0;
     rst_n = 1'b0;
@@ -897,6 +911,7 @@ module tb_cgn_cmd;
       end
     end
     check(cpl_seq == first_seq + posts.size(), "every posted descriptor completed");
+    check(busy_checks != 0, "busy checked with work outstanding");
     for (int s = 0; s < NumSlots; s++) check(held[s] == 0, "references drained");
     $display("descriptors %0d: ok %0d slot %0d param %0d bus %0d desc %0d, halts %0d", posts.size(),
              n_status[0], n_status[1], n_status[2], n_status[3], n_status[4], n_halts);
