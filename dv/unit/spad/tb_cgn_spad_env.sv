@@ -37,7 +37,8 @@ module tb_cgn_spad_env
     PhaseTraffic,
     PhaseFlush,
     PhaseRate,
-    PhaseConflict
+    PhaseConflict,
+    PhaseReadBack
   } phase_e;
 
   // ---------------------------------------------------------------------------
@@ -343,6 +344,7 @@ module tb_cgn_spad_env
   int unsigned pw_words [$];
   int unsigned dw_words [$];
   int unsigned sg_words [$];
+  int unsigned back_words [$];
   int unsigned stall_run [NumShared];
   int unsigned stall_max [NumShared];
   logic        stall_now [NumShared];
@@ -496,6 +498,8 @@ module tb_cgn_spad_env
         rr_addr  = spad_addr_t'(rr_lo + rnd_below(rr_words));
         if (phase == PhaseConflict) begin
           rr_addr = spad_addr_t'(ro_words[rnd_below(ro_words.size())]);
+        end else if (phase == PhaseReadBack) begin
+          rr_addr = spad_addr_t'(back_words[rr_left-1]);
         end
         rr_left--;
       end
@@ -665,6 +669,7 @@ module tb_cgn_spad_env
     cgn_win_cmd_t cmd;
     longint first_cycle;
     longint vectors;
+    real    rate;
     wait_idle();
     bank_words(bank, 0, 2 * Quarter, ro_words);
     bank_words(bank, 2 * Quarter, Quarter, pw_words);
@@ -695,17 +700,24 @@ module tb_cgn_spad_env
     while (cmd_queue.size() != 0 || win_cmd_valid) begin
       @(posedge clk_i);
     end
+    rate      = real'(vec_count - vectors) / real'(cycle - first_cycle);
     pw_left   = 0;
     rr_left   = 0;
     dw_left   = 0;
     sg_left   = 0;
     wait_idle();
+    wait_wr_empty();
+
+    // Every word the writers could have reached reads back
+    back_words = {pw_words, dw_words, sg_words};
+    phase      = PhaseReadBack;
+    rr_left    = back_words.size();
+    wait_idle();
     phase     = PhaseTraffic;
     full_rate = 1'b0;
     stall_pct = 30;
 
-    $display("[spad A=%0d] bank %0d conflict: %0.3f window vectors per cycle", Bytes, bank,
-             real'(vec_count - vectors) / real'(cycle - first_cycle));
+    $display("[spad A=%0d] bank %0d conflict: %0.3f window vectors per cycle", Bytes, bank, rate);
     for (int stream = 0; stream < NumShared; stream++) begin
       $display("TARGET spad_wait_%s_a%0d_bank%0d measured=%0d limit=%0d %s", names[stream], Bytes,
                bank, stall_max[stream], WaitLimit, (stall_max[stream] <= WaitLimit) ? "PASS" : "FAIL");
@@ -826,10 +838,6 @@ module tb_cgn_spad_env
     bank_conflict(0, 3000);
     bank_conflict(NumBanks - 1 - rnd_below(NumBanks - 1), 3000);
 
-    // Everything the conflicts wrote reads back
-    rr_lo    = 2 * Quarter;
-    rr_words = 2 * Quarter;
-    rr_left  = 400;
     wait_idle();
     done_o = 1'b1;
   end
