@@ -109,8 +109,10 @@ data wavefront, so passes run back to back. A pass starts only with its tile com
 Activations stay on chip for the whole chunk. Feature maps are stored time-major, in whole 64-byte words per step for
 64 channels or more and packed for fewer. The host's compiler places every region in the layer program. The bank of a
 word is a skewed function of its address, so two streams with the same word stride do not collide in every cycle.
-Bank arbitration gives the window reader priority, then the post-processing write, the residual read, the depthwise
-engine and cgn_sig, and every stream has an elastic buffer, so a conflict costs a cycle and never data. The window
+Bank arbitration gives the window reader first priority. The post-processing write, the residual read, the
+depthwise engine and cgn_sig share the rest of each bank by rotating priority, and a stream refused for 8 cycles in a
+row is placed above the window reader on its bank, which bounds every stream's wait. Every stream has an elastic
+buffer, so a conflict costs a cycle and never data. The window
 reader returns zeros outside the chunk, which forms the halos at both edges.
 
 4.3 Depthwise and pointwise blocks
