@@ -135,6 +135,7 @@ module cgn_seq
   logic                                gen_post_valid;
   cgn_seq_post_t                       gen_post;
   logic                                post_release;
+  logic                                post_gate_q;
   logic                                post_fire;
 
   // Post completion tracking
@@ -255,17 +256,18 @@ module cgn_seq
   // ---------------------------------------------------------------------------
   // Window release
   // ---------------------------------------------------------------------------
-  // The first window of a layer waits until every post of the layers before it
-  // has landed, and the first window of a pointwise block until its depthwise
-  // output has. The needs only grow, so a released command stays valid.
+  // The first window of a convolution layer waits until every post of the
+  // layers before it has landed, and the first window of each channel group of
+  // a pointwise block until that group's depthwise output has. The needs only
+  // grow, so a released command stays valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_gate_q <= 1'b0;
     end else if (win_cmd_valid_o && win_cmd_ready_i) begin
       win_gate_q <= 1'b0;
     end else begin
-      win_gate_q <= gen_win_valid && (landed_q >= gen_win.post_need)
-          && (dws_landed_q >= gen_win.dw_need);
+      win_gate_q <= gen_win_valid && (!gen_win.post_gate || (landed_q >= gen_win.post_need))
+          && (!gen_win.dw_gate || (dws_landed_q >= gen_win.dw_need));
     end
   end
 
@@ -279,8 +281,21 @@ module cgn_seq
   // ---------------------------------------------------------------------------
   // Post release
   // ---------------------------------------------------------------------------
+  // The first post of a layer waits until every post before it has landed,
+  // because a pointwise layer's passes start without that gate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_gate_q <= 1'b0;
+    end else if (post_fire) begin
+      post_gate_q <= 1'b0;
+    end else begin
+      post_gate_q <= gen_post_valid && (landed_q >= gen_post.post_need);
+    end
+  end
+
   assign post_release = (params_done_q > LayerCntWidth'(gen_post.layer))
-      && (!gen_post.cmd.final_layer || gnt_valid_q) && track_in_ready;
+      && (!gen_post.gate || post_gate_q) && (!gen_post.cmd.final_layer || gnt_valid_q)
+      && track_in_ready;
   assign post_valid_o = gen_post_valid && post_release;
   assign post_fire = post_valid_o && post_ready_i;
 
@@ -540,8 +555,12 @@ module cgn_seq
 
   a_win_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    win_cmd_valid_o && gen_win.gate |-> landed_q >= gen_win.post_need
-        && dws_landed_q >= gen_win.dw_need);
+    win_cmd_valid_o |-> (!gen_win.post_gate || landed_q >= gen_win.post_need)
+        && (!gen_win.dw_gate || dws_landed_q >= gen_win.dw_need));
+
+  a_post_landed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    post_valid_o && gen_post.gate |-> landed_q >= gen_post.post_need);
 
   a_dw_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dw_valid_o |-> landed_q >= gen_dw.need);

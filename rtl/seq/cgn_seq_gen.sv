@@ -70,7 +70,7 @@ module cgn_seq_gen
   logic                               advance;
   logic                               load;
   logic           [   CountWidth-1:0] count;
-  logic                               block_first;
+  logic                               group_first;
   logic           [   DwCntWidth-1:0] dw_groups;
 
   logic                               tile_in_ready;
@@ -94,7 +94,7 @@ module cgn_seq_gen
 
   assign count       = (left_q < StepWidth'(lay_q.blk_len)) ? CountWidth'(left_q) : lay_q.blk_len;
 
-  assign block_first = (cg_q == '0) && (jg_q == '0) && (og_q == '0);
+  assign group_first = (jg_q == '0) && (og_q == '0);
   assign dw_groups   = DwCntWidth'(lay_q.cg_last) + 1'b1;
 
   // ---------------------------------------------------------------------------
@@ -202,10 +202,11 @@ module cgn_seq_gen
     win_entry.cmd.count = count;
     win_entry.cmd.limit = last_blk ? lay_q.limit_last : lay_q.limit;
     win_entry.cmd.width = last_jg ? lay_q.width_last : lay_q.width_full;
-    win_entry.gate = first_q || (lay_q.dwpw && block_first);
-    win_entry.dw_gate = lay_q.dwpw && block_first;
-    win_entry.post_need = first_q ? lay_q.post_base : '0;
-    win_entry.dw_need = (lay_q.dwpw && block_first) ? dw_cum_q + dw_groups : '0;
+    win_entry.post_gate = first_q && !lay_q.dwpw;
+    win_entry.dw_gate = lay_q.dwpw && group_first;
+    win_entry.gate = win_entry.post_gate || win_entry.dw_gate;
+    win_entry.post_need = win_entry.post_gate ? lay_q.post_base : '0;
+    win_entry.dw_need = win_entry.dw_gate ? dw_cum_q + DwCntWidth'(cg_q) + 1'b1 : '0;
 
     pass_entry = '0;
     pass_entry.cmd.count = count;
@@ -229,6 +230,8 @@ module cgn_seq_gen
     post_entry.cmd.ctx = ctx_i;
 
     post_entry.layer = lay_q.layer;
+    post_entry.gate = (blk_q == '0) && (og_q == '0);
+    post_entry.post_need = lay_q.post_base;
   end
 
   // ---------------------------------------------------------------------------

@@ -92,12 +92,13 @@ package cgn_seq_pkg;
   // ---------------------------------------------------------------------------
   // Command queue entries
   // ---------------------------------------------------------------------------
-  // A gated window is the first of a layer or of a depthwise block. It waits
-  // until post_need posts and dw_need depthwise commands of the chunk have
-  // landed in the scratchpad.
+  // A gated window is the first of a convolution layer, which waits until
+  // post_need posts have landed, or the first of a channel group of a
+  // pointwise block, which waits until dw_need depthwise commands have.
   typedef struct packed {
     cgn_win_cmd_t            cmd;
     logic                    gate;
+    logic                    post_gate;
     logic                    dw_gate;
     logic [PostIdxWidth-1:0] post_need;
     logic [DwCntWidth-1:0]   dw_need;
@@ -108,9 +109,12 @@ package cgn_seq_pkg;
     cgn_perf_class_e perf_class;
   } cgn_seq_pass_t;
 
+  // The first post of a layer also waits until post_need posts have landed
   typedef struct packed {
-    cgn_post_cmd_t         cmd;
-    logic [LayerWidth-1:0] layer;
+    cgn_post_cmd_t           cmd;
+    logic [LayerWidth-1:0]   layer;
+    logic                    gate;
+    logic [PostIdxWidth-1:0] post_need;
   } cgn_seq_post_t;
 
   // A depthwise command waits until need posts of the chunk have landed in

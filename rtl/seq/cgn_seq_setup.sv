@@ -39,8 +39,9 @@ module cgn_seq_setup
   localparam int unsigned ProdWidth = 24;
   localparam int unsigned SpanWidth = 16;
   localparam int unsigned TapWidth = 8;
+  localparam int unsigned RegionWidth = SpadAddrWidth + 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SuIdle,
     SuFetch,
     SuWait,
@@ -56,6 +57,8 @@ module cgn_seq_setup
     SuMulFourth,
     SuMulFifth,
     SuMulSixth,
+    SuAlias,
+    SuHalf,
     SuPush
   } setup_state_e;
 
@@ -71,10 +74,18 @@ module cgn_seq_setup
   logic                             prm_sent_q;
   logic         [ PostIdxWidth-1:0] post_cum_q;
   logic         [ PostIdxWidth-1:0] prev_post_base_q;
+
+  // Regions of the previous layer
   logic                             prev_dwpw_q;
+  logic                             prev_multi_q;
   spad_addr_t                       prev_dw_base_q;
-  logic         [RowBytesWidth-1:0] prev_row_bytes_q;
-  logic                             same_halves;
+  logic         [  RegionWidth-1:0] prev_half_q;
+  logic         [  RegionWidth-1:0] prev_odd_base_q;
+  spad_addr_t                       prev_in_base_q;
+  logic         [   RegionWidth-1:0] prev_in_size_q;
+  spad_addr_t                       prev_out_base_q;
+  spad_addr_t                       prev_res_base_q;
+  logic                             prev_residual_q;
 
   // Geometry working registers, the reserved bits of the record are dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,6 +93,8 @@ module cgn_seq_setup
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             packed_q;
   logic         [RowBytesWidth-1:0] row_bytes_q;
+  logic         [RowBytesWidth-1:0] in_row_bytes_q;
+  logic         [  RegionWidth-1:0] in_size_q;
   logic         [     GroupWidth:0] n_cg_q;
   logic         [     GroupWidth:0] n_og_q;
   logic         [    StepWidth-1:0] t_out_q;
@@ -124,6 +137,16 @@ module cgn_seq_setup
   logic         [ PostIdxWidth-1:0] half_even_q;
   logic         [ PostIdxWidth-1:0] half_odd_q;
 
+  // Depthwise halves against the previous layer's readers
+  logic                             alias_all_q;
+  logic                             even_on_even_q;
+  logic                             even_on_odd_q;
+  logic                             odd_on_even_q;
+  logic                             odd_on_odd_q;
+  logic         [ PostIdxWidth-1:0] end_even_q;
+  logic         [ PostIdxWidth-1:0] end_odd_q;
+  logic         [  RegionWidth-1:0] odd_base_q;
+
   logic                             div_start;
   logic         [     DivWidth-1:0] div_num;
   logic         [     DivWidth-1:0] div_den;
@@ -142,10 +165,13 @@ module cgn_seq_setup
 
   assign last_layer  = ({1'b0, layer_q} == layers_q - 1'b1);
 
-  // The halves of two depthwise layers line up only when both use the same
-  // region and row size. Otherwise a new layer waits for every pointwise pass
-  // of the one before.
-  assign same_halves = (rec_q.dw_base == prev_dw_base_q) && (row_bytes_q == prev_row_bytes_q);
+  function automatic logic overlap(input logic [RegionWidth-1:0] a_base,
+                                   input logic [RegionWidth-1:0] a_size,
+                                   input logic [RegionWidth-1:0] b_base,
+                                   input logic [RegionWidth-1:0] b_size);
+    return (a_size != '0) && (b_size != '0) && (a_base < b_base + b_size)
+        && (b_base < a_base + a_size);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Divider operands
@@ -219,8 +245,15 @@ module cgn_seq_setup
       post_cum_q       <= '0;
       prev_post_base_q <= '0;
       prev_dwpw_q      <= 1'b0;
+      prev_multi_q     <= 1'b0;
       prev_dw_base_q   <= '0;
-      prev_row_bytes_q <= '0;
+      prev_half_q      <= '0;
+      prev_odd_base_q  <= '0;
+      prev_in_base_q   <= '0;
+      prev_in_size_q   <= '0;
+      prev_out_base_q  <= '0;
+      prev_res_base_q  <= '0;
+      prev_residual_q  <= 1'b0;
     end else begin
       if (div_start) begin
         div_run_q <= 1'b1;
@@ -279,7 +312,9 @@ module cgn_seq_setup
         SuMulThird:  state_q <= SuMulFourth;
         SuMulFourth: state_q <= SuMulFifth;
         SuMulFifth:  state_q <= SuMulSixth;
-        SuMulSixth:  state_q <= SuPush;
+        SuMulSixth:  state_q <= SuAlias;
+        SuAlias:     state_q <= SuHalf;
+        SuHalf:      state_q <= SuPush;
         SuPush: begin
           if (lay_fire) begin
             lay_sent_q <= 1'b1;
@@ -297,8 +332,15 @@ module cgn_seq_setup
             prev_post_base_q <= post_cum_q;
             post_cum_q       <= post_cum_q + layer_posts_q;
             prev_dwpw_q      <= dwpw_q;
+            prev_multi_q     <= (n_blk_q > StepWidth'(1));
             prev_dw_base_q   <= rec_q.dw_base;
-            prev_row_bytes_q <= row_bytes_q;
+            prev_half_q      <= dwpw_q ? RegionWidth'(half_bytes_q) : '0;
+            prev_odd_base_q  <= odd_base_q;
+            prev_in_base_q   <= lay_o.dw_in_base;
+            prev_in_size_q   <= in_size_q;
+            prev_out_base_q  <= rec_q.out_base;
+            prev_res_base_q  <= rec_q.res_base;
+            prev_residual_q  <= rec_q.residual;
             t_in_q           <= t_out_q;
             layer_q          <= layer_q + 1'b1;
             state_q          <= last_layer ? SuIdle : SuFetch;
@@ -323,11 +365,14 @@ module cgn_seq_setup
         n_og_q       <= (GroupWidth + 1)'(((ChanWidth + 1)'(rec_q.cout) + (ChanWidth + 1)'(A - 1)) >> LogA);
         tile_base_q <= weight_addr_q + dram_addr_t'(rec_q.tile_off);
         param_addr_q <= weight_addr_q + dram_addr_t'(rec_q.param_off);
-        if (rec_q.cin < ChanWidth'(A)) begin
-          n_cg_q      <= (GroupWidth + 1)'(1);
+        n_cg_q <= (GroupWidth + 1)'(((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA);
+        in_row_bytes_q <= (rec_q.cin < ChanWidth'(A)) ? RowBytesWidth'(rec_q.cin)
+                                                      : RowBytesWidth'(
+            (((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA) << LogA);
+        // The depthwise region has whole words per step even for narrow maps
+        if (rec_q.cin < ChanWidth'(A) && rec_q.op != OpDwpw) begin
           row_bytes_q <= RowBytesWidth'(rec_q.cin);
         end else begin
-          n_cg_q      <= (GroupWidth + 1)'(((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA);
           row_bytes_q <= RowBytesWidth'((((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA) << LogA);
         end
       end
@@ -353,6 +398,7 @@ module cgn_seq_setup
       SuMulFirst: begin
         step_q <= StrideWidth'(rec_q.stride) * StrideWidth'(row_bytes_q);
         limit_q <= SpadAddrWidth'(ProdWidth'(t_in_q) * ProdWidth'(row_bytes_q));
+        in_size_q <= RegionWidth'(ProdWidth'(t_in_q) * ProdWidth'(in_row_bytes_q));
         tap_span_q <= SpanWidth'(taps_per_group_q) * SpanWidth'(rec_q.dilation);
         blk_span_q <= SpanWidth'(blk_len_q) * SpanWidth'(rec_q.stride);
         pad_bytes_q <= OffsetWidth'(rec_q.pad) * OffsetWidth'(row_bytes_q);
@@ -370,6 +416,7 @@ module cgn_seq_setup
         blk_stride_q <= offset_t'(OffsetWidth'(blk_span_q) * OffsetWidth'(row_bytes_q));
         taps_last_q  <= TapWidth'(rec_q.kernel) - taps_before_last_q;
         last_count_q <= t_out_q - last_t0_q;
+        odd_base_q   <= RegionWidth'(rec_q.dw_base) + RegionWidth'(half_bytes_q);
         halo_q       <= (halo_span_q > rec_q.dw_pad) ? halo_span_q - rec_q.dw_pad : '0;
       end
       SuMulThird: begin
@@ -399,16 +446,66 @@ module cgn_seq_setup
         odd_off_q  <= PostIdxWidth'(ProdWidth'(last_odd_q + 1'b1) * ProdWidth'(n_cg_q));
       end
       SuMulSixth: begin
-        in_need_q <= (layer_q == '0) ? PostIdxWidth'(1) : prev_post_base_q + in_off_q + 1'b1;
-        if (!prev_dwpw_q) begin
+        in_need_q  <= (layer_q == '0) ? PostIdxWidth'(1) : prev_post_base_q + in_off_q + 1'b1;
+        end_even_q <= prev_post_base_q + even_off_q;
+        end_odd_q  <= prev_post_base_q + odd_off_q;
+      end
+      // Half k of this layer against the previous layer's halves, and both
+      // halves against its input, output and residual regions, which its own
+      // passes, depthwise commands and posts still use
+      SuAlias: begin
+        even_on_even_q <= prev_dwpw_q && overlap(
+            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q),
+            RegionWidth'(prev_dw_base_q), prev_half_q);
+        even_on_odd_q <= prev_dwpw_q && prev_multi_q && overlap(
+            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q),
+            prev_odd_base_q, prev_half_q);
+        odd_on_even_q <= prev_dwpw_q && overlap(
+            odd_base_q, RegionWidth'(half_bytes_q),
+            RegionWidth'(prev_dw_base_q), prev_half_q);
+        odd_on_odd_q <= prev_dwpw_q && prev_multi_q && overlap(
+            odd_base_q, RegionWidth'(half_bytes_q),
+            prev_odd_base_q, prev_half_q);
+        alias_all_q <= overlap(
+            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q) << 1,
+            RegionWidth'(prev_in_base_q), prev_in_size_q)
+            || overlap(
+            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q) << 1,
+            RegionWidth'(prev_out_base_q), in_size_q)
+            || (prev_residual_q && overlap(
+            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q) << 1,
+            RegionWidth'(prev_res_base_q), in_size_q))
+            || (prev_dwpw_q && overlap(
+            RegionWidth'(rec_q.in_base), in_size_q,
+            RegionWidth'(prev_dw_base_q), prev_half_q << 1));
+      end
+      // A half waits for the last previous block that reads it, or for the
+      // whole previous layer when the regions alias in any other way
+      SuHalf: begin
+        if (layer_q == '0 || !dwpw_q) begin
           half_even_q <= '0;
           half_odd_q  <= '0;
-        end else if (same_halves) begin
-          half_even_q <= prev_post_base_q + even_off_q;
-          half_odd_q  <= (n_blk_q > StepWidth'(1)) ? prev_post_base_q + odd_off_q : '0;
         end else begin
-          half_even_q <= post_cum_q;
-          half_odd_q  <= post_cum_q;
+          if (alias_all_q || (even_on_even_q && even_on_odd_q)) begin
+            half_even_q <= post_cum_q;
+          end else if (even_on_even_q) begin
+            half_even_q <= end_even_q;
+          end else if (even_on_odd_q) begin
+            half_even_q <= end_odd_q;
+          end else begin
+            half_even_q <= '0;
+          end
+          if (n_blk_q == StepWidth'(1)) begin
+            half_odd_q <= '0;
+          end else if (alias_all_q || (odd_on_even_q && odd_on_odd_q)) begin
+            half_odd_q <= post_cum_q;
+          end else if (odd_on_even_q) begin
+            half_odd_q <= end_even_q;
+          end else if (odd_on_odd_q) begin
+            half_odd_q <= end_odd_q;
+          end else begin
+            half_odd_q <= '0;
+          end
         end
       end
       default: ;

@@ -73,6 +73,7 @@ module tb_cgn_seq;
     bit       residual;
     bit       final_layer;
     bit       layer_end;
+    bit       first;
     int       blk;
     int       layer;
   } exp_post_t;
@@ -264,6 +265,17 @@ module tb_cgn_seq;
     int size;
   } reader_t;
   reader_t half_readers [$];
+
+  // Scratchpad use of earlier layers that a depthwise write must not overtake:
+  // convolution input rows of a block, residual reads and output writes of a post
+  typedef struct {
+    int layer;
+    int blk;
+    int group;
+    int base;
+    int size;
+  } access_t;
+  access_t layer_access [$];
   longint  dw_due       [$];
   int      dws_done;
   longint  dw_done_cycle[int];
@@ -290,6 +302,11 @@ module tb_cgn_seq;
     return (c >= A) ? ceil_div(c, A) * A : c;
   endfunction
 
+  // The depthwise region has whole words per step for every channel count
+  function automatic int dw_row_bytes(int c);
+    return ceil_div(c, A) * A;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Reference loop nest
   // ---------------------------------------------------------------------------
@@ -303,6 +320,7 @@ module tb_cgn_seq;
     post_done_at.delete();
     blk_posts_done.delete();
     half_readers.delete();
+    layer_access.delete();
 
     t_in   = int'(c.samples);
     wa     = longint'(slot_info[c.slot].weight_addr);
@@ -323,7 +341,7 @@ module tb_cgn_seq;
       n_og  = ceil_div(cout, A);
       n_cg  = ceil_div(cin, A);
       p     = (cin < A) ? A / cin : 0;
-      rb    = row_bytes(cin);
+      rb    = (r.op == OpDwpw) ? dw_row_bytes(cin) : row_bytes(cin);
       if (cin >= A) begin
         n_rg = k * n_cg;
       end else if (d == 1) begin
@@ -355,6 +373,28 @@ module tb_cgn_seq;
           end
           dw_total += groups;
           half_readers.push_back('{layer: l, blk: b, base: half, size: cnt * rb});
+        end else begin
+          int lo, hi;
+          lo = t0 * s - pad;
+          hi = (t0 + cnt - 1) * s + (k - 1) * d - pad;
+          lo = (lo < 0) ? 0 : lo;
+          hi = (hi > t_in - 1) ? t_in - 1 : hi;
+          if (hi >= lo) begin
+            layer_access.push_back('{layer: l, blk: b, group: -1, base: base + lo * rb,
+                                   size: (hi - lo + 1) * rb});
+          end
+        end
+        for (int og = 0; og < n_og; og++) begin
+          if (r.residual) begin
+            layer_access.push_back('{layer: l, blk: b, group: og,
+                                   base: int'(r.res_base) + t0 * row_bytes(cout),
+                                   size: cnt * row_bytes(cout)});
+          end
+          if (l != layers - 1) begin
+            layer_access.push_back('{layer: l, blk: b, group: og,
+                                   base: int'(r.out_base) + t0 * row_bytes(cout),
+                                   size: cnt * row_bytes(cout)});
+          end
         end
         for (int og = 0; og < n_og; og++) begin
           for (int rg = 0; rg < n_rg; rg++) begin
@@ -366,9 +406,9 @@ module tb_cgn_seq;
             exp_tile.push_back(t);
             w.base    = base;
             w.count   = cnt;
-            w.first   = (b == 0) && (og == 0) && (rg == 0);
+            w.first   = (b == 0) && (og == 0) && (rg == 0) && (r.op != OpDwpw);
             w.layer   = l;
-            w.dw_need = (r.op == OpDwpw && og == 0 && rg == 0) ? dw_total : 0;
+            w.dw_need = (r.op == OpDwpw && og == 0) ? dw_total - n_cg + rg + 1 : 0;
             if (r.op == OpDwpw) begin
               w.base  = half;
               w.start = (cin >= A) ? rg * A : 0;
@@ -413,6 +453,7 @@ module tb_cgn_seq;
               q.layer_end   = (b == nb - 1) && (og == n_og - 1);
               q.layer       = l;
               q.blk         = b;
+              q.first       = (b == 0) && (og == 0);
               exp_post.push_back(q);
             end
           end
@@ -479,6 +520,28 @@ module tb_cgn_seq;
                e.blk,
                r.layer,
                r.blk
+               ));
+        end
+      end
+    end
+    foreach (layer_access[i]) begin
+      access_t a;
+      bit      pending;
+      a = layer_access[i];
+      if (a.layer < e.layer && a.base < hi && lo < a.base + a.size) begin
+        if (a.group < 0) begin
+          pending = !blk_posts_done.exists(a.layer * 1000 + a.blk)
+              || blk_posts_done[a.layer*1000+a.blk] < lay_nog[a.layer];
+        end else begin
+          pending = !post_done_at.exists(a.layer * 100000 + a.blk * 100 + a.group);
+        end
+        if (pending) begin
+          fail($sformatf(
+               "depthwise layer %0d block %0d wrote over scratchpad still in use by layer %0d block %0d",
+               e.layer,
+               e.blk,
+               a.layer,
+               a.blk
                ));
         end
       end
@@ -857,6 +920,10 @@ module tb_cgn_seq;
           end
           if (params_done <= e.layer) begin
             fail($sformatf("post of layer %0d before its parameters arrived", e.layer));
+          end
+          if (e.first && (post_due.size() != 0 || last_empty_cycle <= last_post_done_cycle
+              || last_empty_cycle <= chunk_start_cycle)) begin
+            fail($sformatf("first post of layer %0d before the posts before it landed", e.layer));
           end
           if (e.final_layer && (!gnt_seen || int'(post.lane) != gnt_lane || post.bank != gnt_bank)) begin
             fail("final post without the granted lane bank");
