@@ -66,23 +66,27 @@ module cgn_seq
   localparam int unsigned PostsInFlight = 8;
   localparam int unsigned PostCntWidth = $clog2(PostsInFlight + 1);
 
+  // The final layer's chunk waits for its last post, then for its lane start
   typedef enum logic [1:0] {
-    ChunkIdle,
-    ChunkRun,
-    ChunkStart
-  } chunk_state_e;
+    TailIdle,
+    TailRun,
+    TailStart
+  } tail_state_e;
 
-  chunk_state_e                        state_q;
+  tail_state_e                         tail_state_q;
   cgn_ctx_t                            chunk_q;
-  logic            [LayerCntWidth-1:0] layers_q;
-  logic            [LayerCntWidth-1:0] layers_done_q;
+  cgn_ctx_t                            tail_chunk_q;
+  logic                                first_busy_q;
+  logic                                input_seen_q;
+  logic                                input_landed_q;
+  logic            [LayerSeqWidth-1:0] layers_done_q;
   logic            [ PostIdxWidth-1:0] posts_done_q;
   logic            [ PostIdxWidth-1:0] posts_seen_q;
   logic            [ PostIdxWidth-1:0] landed_q;
   logic            [   DwCntWidth-1:0] dws_done_q;
   logic            [   DwCntWidth-1:0] dws_seen_q;
   logic            [   DwCntWidth-1:0] dws_landed_q;
-  logic            [LayerCntWidth-1:0] params_done_q;
+  logic            [LayerSeqWidth-1:0] params_done_q;
   logic                                consumed_q;
 
   // Lane grant
@@ -122,6 +126,8 @@ module cgn_seq
   logic                                lay_valid;
   cgn_seq_layer_t                      lay;
   logic                                lay_ready;
+  logic                                lay_hold;
+  logic                                gen_lay_ready;
   logic                                setup_prm_valid;
   cgn_seq_param_t                      setup_prm;
   logic                                setup_prm_ready;
@@ -139,9 +145,16 @@ module cgn_seq
   logic                                post_fire;
 
   // Post completion tracking
+  typedef struct packed {
+    logic layer_end;
+    logic first_layer;
+    logic final_layer;
+  } track_t;
+
   logic                                track_in_ready;
   logic                                track_valid;
-  logic                                track_layer_end;
+  track_t                              track_in;
+  track_t                              track_out;
   logic            [ PostCntWidth-1:0] track_count;
   logic                                layer_finished;
 
@@ -156,6 +169,7 @@ module cgn_seq
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .start_i         (chunk_fire),
+    .ctx_i           (in_chunk_i.ctx),
     .slot_i          (in_chunk_i.slot),
     .layers_i        (slot_info_i[in_chunk_i.slot].layers),
     .samples_i       (in_chunk_i.samples),
@@ -184,11 +198,9 @@ module cgn_seq
   ) u_gen (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .chunk_start_i(chunk_fire),
-    .ctx_i        (chunk_q.ctx),
-    .lay_valid_i  (lay_valid),
+    .lay_valid_i  (lay_valid && !lay_hold),
     .lay_i        (lay),
-    .lay_ready_o  (lay_ready),
+    .lay_ready_o  (gen_lay_ready),
     .final_start_o(final_start),
     .busy_o       (gen_busy),
     .tile_valid_o (wgt_req_valid_o),
@@ -211,7 +223,6 @@ module cgn_seq
   cgn_seq_dwgen u_dwgen (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .ctx_i      (chunk_q.ctx),
     .lay_valid_i(dw_lay_valid),
     .lay_i      (lay),
     .lay_ready_o(dw_lay_ready),
@@ -221,25 +232,27 @@ module cgn_seq
     .dw_ready_i (dw_ready_i && dw_release)
   );
 
+  // A final layer of the next chunk waits until the lane of the chunk before
+  // it has started, because the lane grant and frame count are held once.
+  assign lay_hold  = lay.final_layer && (tail_state_q != TailIdle);
+  assign lay_ready = gen_lay_ready && !lay_hold;
+
   // ---------------------------------------------------------------------------
   // Landed writes
   // ---------------------------------------------------------------------------
   // A post or depthwise command has landed once wr_empty was seen high at least
-  // one cycle after its done count was registered. The post count starts at
-  // one for the chunk input, which lands at the first wr_empty of the chunk.
+  // one cycle after its done count was registered. The counts run across
+  // chunks. The chunk input lands at the first such wr_empty after the chunk
+  // was accepted.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      posts_done_q <= '0;
-      posts_seen_q <= '0;
-      landed_q     <= '0;
-      dws_seen_q   <= '0;
-      dws_landed_q <= '0;
-    end else if (chunk_fire) begin
-      posts_done_q <= PostIdxWidth'(1);
-      posts_seen_q <= '0;
-      landed_q     <= '0;
-      dws_seen_q   <= '0;
-      dws_landed_q <= '0;
+      posts_done_q   <= '0;
+      posts_seen_q   <= '0;
+      landed_q       <= '0;
+      dws_seen_q     <= '0;
+      dws_landed_q   <= '0;
+      input_seen_q   <= 1'b0;
+      input_landed_q <= 1'b0;
     end else begin
       if (post_done_i) begin
         posts_done_q <= posts_done_q + 1'b1;
@@ -249,6 +262,15 @@ module cgn_seq
       if (spad_wr_empty_i) begin
         landed_q     <= posts_seen_q;
         dws_landed_q <= dws_seen_q;
+      end
+      if (chunk_fire) begin
+        input_seen_q   <= 1'b0;
+        input_landed_q <= 1'b0;
+      end else begin
+        input_seen_q <= 1'b1;
+        if (spad_wr_empty_i && input_seen_q) begin
+          input_landed_q <= 1'b1;
+        end
       end
     end
   end
@@ -266,8 +288,9 @@ module cgn_seq
     end else if (win_cmd_valid_o && win_cmd_ready_i) begin
       win_gate_q <= 1'b0;
     end else begin
-      win_gate_q <= gen_win_valid && (!gen_win.post_gate || (landed_q >= gen_win.post_need))
-          && (!gen_win.dw_gate || (dws_landed_q >= gen_win.dw_need));
+      win_gate_q <= gen_win_valid && (!gen_win.input_gate || input_landed_q)
+          && (!gen_win.post_gate || post_reached(landed_q, gen_win.post_need))
+          && (!gen_win.dw_gate || dw_reached(dws_landed_q, gen_win.dw_need));
     end
   end
 
@@ -289,11 +312,11 @@ module cgn_seq
     end else if (post_fire) begin
       post_gate_q <= 1'b0;
     end else begin
-      post_gate_q <= gen_post_valid && (landed_q >= gen_post.post_need);
+      post_gate_q <= gen_post_valid && post_reached(landed_q, gen_post.post_need);
     end
   end
 
-  assign post_release = (params_done_q > LayerCntWidth'(gen_post.layer))
+  assign post_release = seq_reached(params_done_q, gen_post.seq + 1'b1)
       && (!gen_post.gate || post_gate_q) && (!gen_post.cmd.final_layer || gnt_valid_q)
       && track_in_ready;
   assign post_valid_o = gen_post_valid && post_release;
@@ -308,7 +331,7 @@ module cgn_seq
   end
 
   cgn_fifo #(
-    .T    (logic),
+    .T    (track_t),
     .Depth(PostsInFlight)
   ) u_track_fifo (
     .clk_i      (clk_i),
@@ -316,22 +339,25 @@ module cgn_seq
     .flush_i    (1'b0),
     .in_valid_i (post_fire),
     .in_ready_o (track_in_ready),
-    .in_data_i  (gen_post.cmd.layer_end),
+    .in_data_i  (track_in),
     .out_valid_o(track_valid),
     .out_ready_i(post_done_i),
-    .out_data_o (track_layer_end),
+    .out_data_o (track_out),
     .count_o    (track_count)
   );
 
-  assign layer_finished = post_done_i && track_valid && track_layer_end;
+  assign track_in.layer_end   = gen_post.cmd.layer_end;
+  assign track_in.first_layer = gen_post.first_layer;
+  assign track_in.final_layer = gen_post.cmd.final_layer;
+  assign layer_finished       = post_done_i && track_valid && track_out.layer_end;
 
   // ---------------------------------------------------------------------------
   // Depthwise release
   // ---------------------------------------------------------------------------
   // A depthwise command waits for its parameters and for the posts it depends
   // on to land. Both only grow, so a released command stays valid.
-  assign dw_hazard_clear = (params_done_q > LayerCntWidth'(gen_dw.layer))
-      && (landed_q >= gen_dw.need);
+  assign dw_hazard_clear = seq_reached(params_done_q, gen_dw.seq + 1'b1)
+      && post_reached(landed_q, gen_dw.need) && (!gen_dw.input_gate || input_landed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -350,19 +376,20 @@ module cgn_seq
   // ---------------------------------------------------------------------------
   // Parameter loads
   // ---------------------------------------------------------------------------
-  // A load into buffer (layer & 1) waits for every post of layer - 2, the last
-  // user of that buffer.
+  // Layers take the two buffers in turn across chunks. A load into buffer
+  // (seq & 1) waits for every post of layer seq - 2, the last user of that
+  // buffer.
   assign setup_prm_ready = !prm_busy_q;
-  assign prm_gate        = prm_busy_q && ({1'b0, prm_q.layer} <= layers_done_q + 1'b1);
+  assign prm_gate        = prm_busy_q && seq_reached(layers_done_q + 1'b1, prm_q.seq);
 
   assign prm_req_valid_o = prm_gate && !prm_req_sent_q;
   assign prm_req_o.addr  = prm_q.addr;
   assign prm_req_o.beats = BeatsWidth'(ParamBlockBytes / BeatBytes);
-  assign prm_req_o.ctx   = chunk_q.ctx;
+  assign prm_req_o.ctx   = prm_q.ctx;
 
   assign param_valid_o   = prm_gate && !prm_cmd_sent_q;
-  assign param_o.pbuf    = prm_q.layer[0];
-  assign param_o.ctx     = chunk_q.ctx;
+  assign param_o.pbuf    = prm_q.seq[0];
+  assign param_o.ctx     = prm_q.ctx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -394,11 +421,15 @@ module cgn_seq
   // ---------------------------------------------------------------------------
   // Chunk control
   // ---------------------------------------------------------------------------
+  // A new chunk is taken once the layer setup has pushed every layer of the one
+  // before and that chunk's first layer has read its input, so its setup and
+  // parameter loads run while the previous chunk's last layers do.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ChunkIdle;
+      tail_state_q  <= TailIdle;
       chunk_q       <= '0;
-      layers_q      <= '0;
+      tail_chunk_q  <= '0;
+      first_busy_q  <= 1'b0;
       layers_done_q <= '0;
       dws_done_q    <= '0;
       params_done_q <= '0;
@@ -419,7 +450,14 @@ module cgn_seq
       end
       if (layer_finished) begin
         layers_done_q <= layers_done_q + 1'b1;
-        consumed_q    <= (layers_done_q == '0);
+        consumed_q    <= track_out.first_layer;
+      end
+
+      if (chunk_fire) begin
+        chunk_q      <= in_chunk_i;
+        first_busy_q <= 1'b1;
+      end else if (layer_finished && track_out.first_layer) begin
+        first_busy_q <= 1'b0;
       end
 
       if (final_start) begin
@@ -432,46 +470,41 @@ module cgn_seq
         bank_q      <= lane_gnt_i.bank;
       end
 
-      unique case (state_q)
-        ChunkIdle: begin
-          if (chunk_fire) begin
-            state_q       <= ChunkRun;
-            chunk_q       <= in_chunk_i;
-            layers_q      <= slot_info_i[in_chunk_i.slot].layers;
-            layers_done_q <= '0;
-            dws_done_q    <= '0;
-            params_done_q <= '0;
-            gnt_valid_q   <= 1'b0;
+      unique case (tail_state_q)
+        TailIdle: begin
+          if (final_start) begin
+            tail_state_q <= TailRun;
+            tail_chunk_q <= chunk_q;
           end
         end
-        ChunkRun: begin
-          if (layers_done_q == layers_q) begin
-            state_q <= ChunkStart;
+        TailRun: begin
+          if (layer_finished && track_out.final_layer) begin
+            tail_state_q <= TailStart;
           end
         end
-        ChunkStart: begin
+        TailStart: begin
           if (lane_start_ready_i[lane_q]) begin
-            state_q     <= ChunkIdle;
-            gnt_valid_q <= 1'b0;
+            tail_state_q <= TailIdle;
+            gnt_valid_q  <= 1'b0;
           end
         end
-        default: state_q <= ChunkIdle;
+        default: tail_state_q <= TailIdle;
       endcase
     end
   end
 
-  assign in_ready_o       = (state_q == ChunkIdle);
+  assign in_ready_o       = !setup_busy && !first_busy_q;
   assign in_consumed_o    = consumed_q;
 
   assign lane_req_valid_o = lane_req_q;
-  assign lane_req_ctx_o   = chunk_q.ctx;
+  assign lane_req_ctx_o   = tail_chunk_q.ctx;
 
   always_comb begin
     lane_start_valid_o         = '0;
-    lane_start_valid_o[lane_q] = (state_q == ChunkStart);
+    lane_start_valid_o[lane_q] = (tail_state_q == TailStart);
   end
 
-  assign lane_start_o.chunk  = chunk_q;
+  assign lane_start_o.chunk  = tail_chunk_q;
   assign lane_start_o.bank   = bank_q;
   assign lane_start_o.frames = frames_q;
 
@@ -487,8 +520,9 @@ module cgn_seq
   end
 
   assign perf_class_o   = mxu_idle_i ? PerfOther : perf_class_q;
-  assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate && (dws_done_q < gen_win.dw_need);
-  assign idle_o         = (state_q == ChunkIdle);
+  assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate
+      && !dw_reached(dws_done_q, gen_win.dw_need);
+  assign idle_o         = !setup_busy && !first_busy_q && (tail_state_q == TailIdle);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -536,18 +570,18 @@ module cgn_seq
   a_post_done_tracked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) post_done_i |-> track_valid);
 
-  a_param_done_bounded :
+  a_chunk_when_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    param_done_i |-> params_done_q < layers_q);
+    chunk_fire |-> !setup_busy && !first_busy_q);
 
-  a_chunk_only_when_idle :
+  a_no_work_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    chunk_fire |-> !setup_busy && !gen_busy && !dwgen_busy && !prm_busy_q && track_count == '0);
+    idle_o |-> !gen_busy && !dwgen_busy && !prm_busy_q && track_count == '0 && !post_done_i
+        && !dw_done_i && !param_done_i);
 
-  a_no_layer_work_when_idle :
+  a_final_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q == ChunkIdle |-> !wgt_req_valid_o && !win_cmd_valid_o && !pass_valid_o && !post_valid_o
-        && !dw_valid_o);
+    final_start |-> tail_state_q == TailIdle && !lane_req_q && !gnt_valid_q);
 
   a_final_post_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -555,15 +589,17 @@ module cgn_seq
 
   a_win_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    win_cmd_valid_o |-> (!gen_win.post_gate || landed_q >= gen_win.post_need)
-        && (!gen_win.dw_gate || dws_landed_q >= gen_win.dw_need));
+    win_cmd_valid_o |-> (!gen_win.input_gate || input_landed_q)
+        && (!gen_win.post_gate || post_reached(landed_q, gen_win.post_need))
+        && (!gen_win.dw_gate || dw_reached(dws_landed_q, gen_win.dw_need)));
 
   a_post_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    post_valid_o && gen_post.gate |-> landed_q >= gen_post.post_need);
+    post_valid_o && gen_post.gate |-> post_reached(landed_q, gen_post.post_need));
 
   a_dw_landed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dw_valid_o |-> landed_q >= gen_dw.need);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dw_valid_o |-> post_reached(landed_q, gen_dw.need) && (!gen_dw.input_gate || input_landed_q));
 
   a_dw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -571,8 +607,6 @@ module cgn_seq
       dw_o
   ));
 
-  a_dw_done_bounded :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != ChunkIdle || !dw_done_i);
 `endif
 
 endmodule

@@ -11,7 +11,6 @@ module cgn_seq_dwgen
 ) (
   input  logic           clk_i,
   input  logic           rst_ni,
-  input  ctx_id_t        ctx_i,
   input  logic           lay_valid_i,
   input  cgn_seq_layer_t lay_i,
   output logic           lay_ready_o,
@@ -141,10 +140,11 @@ module cgn_seq_dwgen
     entry.cmd.t0       = t0_q;
     entry.cmd.count    = (left_q < StepWidth'(lay_q.blk_len)) ? CountWidth'(left_q) : lay_q.blk_len;
     entry.cmd.group    = 4'(cg_q);
-    entry.cmd.pbuf     = lay_q.layer[0];
-    entry.cmd.ctx      = ctx_i;
-    entry.need         = (in_cur_q > half_q) ? in_cur_q : half_q;
-    entry.layer        = lay_q.layer;
+    entry.cmd.pbuf     = lay_q.seq[0];
+    entry.cmd.ctx      = lay_q.ctx;
+    entry.need         = post_reached(in_cur_q, half_q) ? in_cur_q : half_q;
+    entry.input_gate   = lay_q.in_fixed;
+    entry.seq          = lay_q.seq;
   end
 
   cgn_fifo #(

@@ -13,8 +13,6 @@ module cgn_seq_gen
 ) (
   input  logic           clk_i,
   input  logic           rst_ni,
-  input  logic           chunk_start_i,
-  input  ctx_id_t        ctx_i,
   input  logic           lay_valid_i,
   input  cgn_seq_layer_t lay_i,
   output logic           lay_ready_o,
@@ -103,8 +101,6 @@ module cgn_seq_gen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dw_cum_q <= '0;
-    end else if (chunk_start_i) begin
-      dw_cum_q <= '0;
     end else if (advance && lay_q.dwpw && last_rg && last_og) begin
       dw_cum_q <= dw_cum_q + dw_groups;
     end
@@ -192,7 +188,7 @@ module cgn_seq_gen
     tile_entry = '0;
     tile_entry.addr = tile_addr_q;
     tile_entry.beats = BeatsWidth'(TileBeats);
-    tile_entry.ctx = ctx_i;
+    tile_entry.ctx = lay_q.ctx;
 
     win_entry = '0;
     win_entry.cmd.base    = (lay_q.dwpw && blk_q[0]) ? lay_q.in_base + lay_q.half_bytes
@@ -202,9 +198,10 @@ module cgn_seq_gen
     win_entry.cmd.count = count;
     win_entry.cmd.limit = last_blk ? lay_q.limit_last : lay_q.limit;
     win_entry.cmd.width = last_jg ? lay_q.width_last : lay_q.width_full;
-    win_entry.post_gate = first_q && !lay_q.dwpw;
+    win_entry.input_gate = first_q && !lay_q.dwpw && lay_q.in_fixed;
+    win_entry.post_gate = first_q && !lay_q.dwpw && !lay_q.in_fixed;
     win_entry.dw_gate = lay_q.dwpw && group_first;
-    win_entry.gate = win_entry.post_gate || win_entry.dw_gate;
+    win_entry.gate = win_entry.input_gate || win_entry.post_gate || win_entry.dw_gate;
     win_entry.post_need = win_entry.post_gate ? lay_q.post_base : '0;
     win_entry.dw_need = win_entry.dw_gate ? dw_cum_q + DwCntWidth'(cg_q) + 1'b1 : '0;
 
@@ -212,7 +209,7 @@ module cgn_seq_gen
     pass_entry.cmd.count = count;
     pass_entry.cmd.first = (cg_q == '0) && (jg_q == '0);
     pass_entry.cmd.last = last_rg;
-    pass_entry.cmd.ctx = ctx_i;
+    pass_entry.cmd.ctx = lay_q.ctx;
     pass_entry.perf_class = lay_q.perf_class;
 
     post_entry = '0;
@@ -226,10 +223,11 @@ module cgn_seq_gen
     post_entry.cmd.residual = lay_q.residual;
     post_entry.cmd.final_layer = lay_q.final_layer;
     post_entry.cmd.layer_end = last_og && last_blk;
-    post_entry.cmd.pbuf = lay_q.layer[0];
-    post_entry.cmd.ctx = ctx_i;
+    post_entry.cmd.pbuf = lay_q.seq[0];
+    post_entry.cmd.ctx = lay_q.ctx;
 
-    post_entry.layer = lay_q.layer;
+    post_entry.seq = lay_q.seq;
+    post_entry.first_layer = lay_q.in_fixed;
     post_entry.gate = (blk_q == '0) && (og_q == '0);
     post_entry.post_need = lay_q.post_base;
   end
@@ -348,9 +346,6 @@ module cgn_seq_gen
     post_valid_o && !post_ready_i |=> post_valid_o && $stable(
       post_o
   ));
-
-  a_chunk_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) chunk_start_i |-> state_q == GenIdle);
 
   a_last_block_fits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -22,6 +22,30 @@ package cgn_seq_pkg;
   localparam int unsigned LayerCntWidth = LayerWidth + 1;
   localparam int unsigned DwCntWidth = 16;
   localparam int unsigned PostIdxWidth = 16;
+  localparam int unsigned LayerSeqWidth = 8;
+
+  // Progress counters run across chunks and wrap, so needs are compared by
+  // the sign of the difference
+  function automatic logic post_reached(input logic [PostIdxWidth-1:0] count,
+                                        input logic [PostIdxWidth-1:0] need);
+    logic [PostIdxWidth-1:0] diff;
+    diff = count - need;
+    return !diff[PostIdxWidth-1];
+  endfunction
+
+  function automatic logic dw_reached(input logic [DwCntWidth-1:0] count,
+                                      input logic [DwCntWidth-1:0] need);
+    logic [DwCntWidth-1:0] diff;
+    diff = count - need;
+    return !diff[DwCntWidth-1];
+  endfunction
+
+  function automatic logic seq_reached(input logic [LayerSeqWidth-1:0] count,
+                                       input logic [LayerSeqWidth-1:0] need);
+    logic [LayerSeqWidth-1:0] diff;
+    diff = count - need;
+    return !diff[LayerSeqWidth-1];
+  endfunction
 
   typedef logic signed [OffsetWidth-1:0] offset_t;
 
@@ -43,7 +67,9 @@ package cgn_seq_pkg;
   // Layer geometry, computed once per layer
   // ---------------------------------------------------------------------------
   typedef struct packed {
+    ctx_id_t                  ctx;
     logic [LayerWidth-1:0]    layer;
+    logic [LayerSeqWidth-1:0] seq;
     logic                     final_layer;
     logic                     dwpw;
     cgn_perf_class_e          perf_class;
@@ -85,19 +111,22 @@ package cgn_seq_pkg;
   } cgn_seq_layer_t;
 
   typedef struct packed {
-    dram_addr_t            addr;
-    logic [LayerWidth-1:0] layer;
+    dram_addr_t               addr;
+    logic [LayerSeqWidth-1:0] seq;
+    ctx_id_t                  ctx;
   } cgn_seq_param_t;
 
   // ---------------------------------------------------------------------------
   // Command queue entries
   // ---------------------------------------------------------------------------
   // A gated window is the first of a convolution layer, which waits until
-  // post_need posts have landed, or the first of a channel group of a
-  // pointwise block, which waits until dw_need depthwise commands have.
+  // post_need posts have landed (the chunk input for layer 0), or the first
+  // of a channel group of a pointwise block, which waits until dw_need
+  // depthwise commands have.
   typedef struct packed {
     cgn_win_cmd_t            cmd;
     logic                    gate;
+    logic                    input_gate;
     logic                    post_gate;
     logic                    dw_gate;
     logic [PostIdxWidth-1:0] post_need;
@@ -111,18 +140,20 @@ package cgn_seq_pkg;
 
   // The first post of a layer also waits until post_need posts have landed
   typedef struct packed {
-    cgn_post_cmd_t           cmd;
-    logic [LayerWidth-1:0]   layer;
-    logic                    gate;
+    cgn_post_cmd_t            cmd;
+    logic [LayerSeqWidth-1:0] seq;
+    logic                     first_layer;
+    logic                     gate;
     logic [PostIdxWidth-1:0] post_need;
   } cgn_seq_post_t;
 
-  // A depthwise command waits until need posts of the chunk have landed in
-  // the scratchpad, counting one for the chunk input.
+  // A depthwise command waits until need posts have landed in the
+  // scratchpad, and in layer 0 also for the chunk input.
   typedef struct packed {
-    cgn_dw_cmd_t             cmd;
-    logic [PostIdxWidth-1:0] need;
-    logic [LayerWidth-1:0]   layer;
+    cgn_dw_cmd_t              cmd;
+    logic [PostIdxWidth-1:0]  need;
+    logic                     input_gate;
+    logic [LayerSeqWidth-1:0] seq;
   } cgn_seq_dw_t;
 
 endpackage

@@ -12,6 +12,7 @@ module cgn_seq_setup
   input  logic                               clk_i,
   input  logic                               rst_ni,
   input  logic                               start_i,
+  input  ctx_id_t                            ctx_i,
   input  slot_id_t                           slot_i,
   input  logic           [LayerCntWidth-1:0] layers_i,
   input  sample_cnt_t                        samples_i,
@@ -66,6 +67,8 @@ module cgn_seq_setup
   logic         [   LayerWidth-1:0] layer_q;
   logic         [LayerCntWidth-1:0] layers_q;
   slot_id_t                         slot_q;
+  ctx_id_t                          ctx_q;
+  logic         [LayerSeqWidth-1:0] seq_q;
   dram_addr_t                       weight_addr_q;
   logic         [    StepWidth-1:0] t_in_q;
   logic                             div_run_q;
@@ -236,6 +239,8 @@ module cgn_seq_setup
       layer_q          <= '0;
       layers_q         <= '0;
       slot_q           <= '0;
+      ctx_q            <= '0;
+      seq_q            <= '0;
       weight_addr_q    <= '0;
       t_in_q           <= '0;
       div_run_q        <= 1'b0;
@@ -268,10 +273,8 @@ module cgn_seq_setup
             layer_q          <= '0;
             layers_q         <= layers_i;
             slot_q           <= slot_i;
+            ctx_q            <= ctx_i;
             weight_addr_q    <= weight_addr_i;
-            post_cum_q       <= PostIdxWidth'(1);
-            prev_post_base_q <= '0;
-            prev_dwpw_q      <= 1'b0;
             t_in_q           <= StepWidth'(samples_i);
           end
         end
@@ -343,6 +346,7 @@ module cgn_seq_setup
             prev_residual_q  <= rec_q.residual;
             t_in_q           <= t_out_q;
             layer_q          <= layer_q + 1'b1;
+            seq_q            <= seq_q + 1'b1;
             state_q          <= last_layer ? SuIdle : SuFetch;
           end
         end
@@ -446,7 +450,7 @@ module cgn_seq_setup
         odd_off_q  <= PostIdxWidth'(ProdWidth'(last_odd_q + 1'b1) * ProdWidth'(n_cg_q));
       end
       SuMulSixth: begin
-        in_need_q  <= (layer_q == '0) ? PostIdxWidth'(1) : prev_post_base_q + in_off_q + 1'b1;
+        in_need_q  <= (layer_q == '0) ? post_cum_q : prev_post_base_q + in_off_q + 1'b1;
         end_even_q <= prev_post_base_q + even_off_q;
         end_odd_q  <= prev_post_base_q + odd_off_q;
       end
@@ -483,8 +487,8 @@ module cgn_seq_setup
       // whole previous layer when the regions alias in any other way
       SuHalf: begin
         if (layer_q == '0 || !dwpw_q) begin
-          half_even_q <= '0;
-          half_odd_q  <= '0;
+          half_even_q <= in_need_q;
+          half_odd_q  <= in_need_q;
         end else begin
           if (alias_all_q || (even_on_even_q && even_on_odd_q)) begin
             half_even_q <= post_cum_q;
@@ -493,10 +497,10 @@ module cgn_seq_setup
           end else if (even_on_odd_q) begin
             half_even_q <= end_odd_q;
           end else begin
-            half_even_q <= '0;
+            half_even_q <= in_need_q;
           end
           if (n_blk_q == StepWidth'(1)) begin
-            half_odd_q <= '0;
+            half_odd_q <= in_need_q;
           end else if (alias_all_q || (odd_on_even_q && odd_on_odd_q)) begin
             half_odd_q <= post_cum_q;
           end else if (odd_on_even_q) begin
@@ -504,7 +508,7 @@ module cgn_seq_setup
           end else if (odd_on_odd_q) begin
             half_odd_q <= end_odd_q;
           end else begin
-            half_odd_q <= '0;
+            half_odd_q <= in_need_q;
           end
         end
       end
@@ -526,7 +530,9 @@ module cgn_seq_setup
 
   always_comb begin
     lay_o             = '0;
+    lay_o.ctx         = ctx_q;
     lay_o.layer       = layer_q;
+    lay_o.seq         = seq_q;
     lay_o.final_layer = last_layer;
     if (rec_q.stride > 3'd1) begin
       lay_o.perf_class = PerfStrided;
@@ -574,7 +580,8 @@ module cgn_seq_setup
   end
 
   assign prm_o.addr  = param_addr_q;
-  assign prm_o.layer = layer_q;
+  assign prm_o.seq   = seq_q;
+  assign prm_o.ctx   = ctx_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

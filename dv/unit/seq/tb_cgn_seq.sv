@@ -37,6 +37,8 @@ module tb_cgn_seq;
     int width;
     bit first;
     int layer;
+    int lidx;
+    int chunk;
     int dw_need;
   } exp_win_t;
 
@@ -52,6 +54,9 @@ module tb_cgn_seq;
     int count;
     int group;
     int layer;
+    int lidx;
+    int chunk;
+    int ctx;
     int blk;
   } exp_dw_t;
 
@@ -60,6 +65,11 @@ module tb_cgn_seq;
     bit first;
     bit last;
     int perf;
+    int chunk;
+    int ctx;
+    int layer;
+    int blk;
+    bit blk_first;
   } exp_pass_t;
 
   typedef struct {
@@ -76,12 +86,28 @@ module tb_cgn_seq;
     bit       first;
     int       blk;
     int       layer;
+    int       chunk;
+    int       ctx;
   } exp_post_t;
 
   typedef struct {
     longint unsigned addr;
     int              layer;
+    int              chunk;
+    int              ctx;
   } exp_prm_t;
+
+  // Chunks between acceptance and lane start, oldest first
+  typedef struct {
+    int       number;
+    cgn_ctx_t rec;
+    int       frames;
+    int       first_layer;
+    int       last_layer;
+    int       first_dwpw;
+    longint   accepted;
+    bit       consumed;
+  } chunk_t;
 
   typedef struct {
     int kernel;
@@ -213,10 +239,10 @@ module tb_cgn_seq;
   exp_post_t  exp_post             [       $];
   exp_prm_t   exp_prm              [       $];
   exp_dw_t    exp_dw               [       $];
-  int         exp_frames;
-  int         exp_layers;
-  cgn_ctx_t   cur_chunk;
-  bit         chunk_active;
+  chunk_t     inflight             [       $];
+  longint     accepted_at          [int];
+  bit         consumed_flag        [int];
+  int         layer_base;
 
   int         errors;
   int         chunk_errors;
@@ -240,7 +266,6 @@ module tb_cgn_seq;
   int         params_done;
   int         prm_reqs_seen;
   int         param_cmds_seen;
-  int         consumed_seen;
   longint     last_post_done_cycle;
   bit         gnt_seen;
   int         gnt_lane;
@@ -251,13 +276,30 @@ module tb_cgn_seq;
   int         post_key             [       $];
   longint     post_done_at         [int];
   int         blk_posts_done       [int];
-  int         lay_t_in             [      32];
-  int         lay_blen             [      32];
-  int         lay_nog              [      32];
-  int         lay_rb               [      32];
-  int         lay_halo             [      32];
+  int         lay_t_in             [int];
+  int         lay_blen             [int];
+  int         lay_nog              [int];
+  int         lay_rb               [int];
+  int         lay_halo             [int];
   longint     last_empty_cycle;
-  longint     chunk_start_cycle;
+
+  // Timed measurements
+  int     last_pass_chunk;
+  longint last_pass_at;
+  longint last_pass_end;
+  longint first_pass_at   [int];
+  longint last_pass_of    [int];
+  longint first_prm_at    [int];
+  longint last_blk_start  [int];
+  longint layer_end_at    [int];
+  longint dw_first_at     [int];
+  int     lay_nblk        [int];
+  int     chunk_first_dwpw[int];
+  bit     lay_dwpw        [int];
+  int     lay_chunk       [int];
+  longint chunk_gap_max;
+  longint pw_wait_late;
+
   typedef struct {
     int layer;
     int blk;
@@ -310,25 +352,33 @@ module tb_cgn_seq;
   // ---------------------------------------------------------------------------
   // Reference loop nest
   // ---------------------------------------------------------------------------
-  function automatic void build_expect(cgn_ctx_t c);
+  // Layers are numbered across chunks from the last reset, as the sequencer
+  // hands out parameter buffers in that order.
+  function automatic void build_expect(cgn_ctx_t c, int number);
     int              t_in;
     longint unsigned wa;
     int              layers;
     int              dw_total;
+    chunk_t          ch;
 
     dw_total = 0;
-    post_done_at.delete();
-    blk_posts_done.delete();
-    half_readers.delete();
-    layer_access.delete();
+    for (int i = half_readers.size() - 1; i >= 0; i--) begin
+      if (half_readers[i].layer < layers_done) half_readers.delete(i);
+    end
+    for (int i = layer_access.size() - 1; i >= 0; i--) begin
+      if (layer_access[i].layer < layers_done) layer_access.delete(i);
+    end
+    ch.first_dwpw = -1;
 
     t_in   = int'(c.samples);
     wa     = longint'(slot_info[c.slot].weight_addr);
     layers = int'(slot_info[c.slot].layers);
     for (int l = 0; l < layers; l++) begin
       cgn_layer_t r;
-      int s, k, d, pad, cin, cout, t_out, nb, blen, n_og, n_rg, n_cg, p, rb, base;
+      int s, k, d, pad, cin, cout, t_out, nb, blen, n_og, n_rg, n_cg, p, rb, base, gl;
       r     = programs[c.slot][l];
+      gl    = layer_base + l;
+      if (r.op == OpDwpw && ch.first_dwpw < 0) ch.first_dwpw = gl;
       s     = int'(r.stride);
       k     = int'(r.kernel);
       d     = int'(r.dilation);
@@ -350,12 +400,14 @@ module tb_cgn_seq;
         n_rg = k;
       end
       base = (l == 0) ? int'(Cfg.SpadBytes) - 6144 : int'(r.in_base);
-      exp_prm.push_back('{addr: wa + longint'(r.param_off), layer: l});
-      lay_t_in[l] = t_in;
-      lay_blen[l] = blen;
-      lay_nog[l] = n_og;
-      lay_rb[l] = rb;
-      lay_halo[l] = ((int'(r.dw_kernel) - 1) * int'(r.dw_dilation) > int'(r.dw_pad))
+      exp_prm.push_back('{addr: wa + longint'(r.param_off), layer: gl, chunk: number,
+                        ctx: int'(c.ctx)});
+      lay_t_in[gl] = t_in;
+      lay_blen[gl] = blen;
+      lay_nog[gl] = n_og;
+      lay_nblk[gl] = nb;
+      lay_rb[gl] = rb;
+      lay_halo[gl] = ((int'(r.dw_kernel) - 1) * int'(r.dw_dilation) > int'(r.dw_pad))
                   ? (int'(r.dw_kernel) - 1) * int'(r.dw_dilation) - int'(r.dw_pad) : 0;
       for (int b = 0; b < nb; b++) begin
         int t0, cnt, half;
@@ -369,10 +421,10 @@ module tb_cgn_seq;
             exp_dw.push_back('{in_base: base, out_base: half, channels: cin,
                              kernel: int'(r.dw_kernel), dilation: int'(r.dw_dilation),
                              pad: int'(r.dw_pad), t_len: t_in, t0: t0, count: cnt, group: g,
-                             layer: l, blk: b});
+                             layer: gl, lidx: l, chunk: number, ctx: int'(c.ctx), blk: b});
           end
           dw_total += groups;
-          half_readers.push_back('{layer: l, blk: b, base: half, size: cnt * rb});
+          half_readers.push_back('{layer: gl, blk: b, base: half, size: cnt * rb});
         end else begin
           int lo, hi;
           lo = t0 * s - pad;
@@ -380,18 +432,18 @@ module tb_cgn_seq;
           lo = (lo < 0) ? 0 : lo;
           hi = (hi > t_in - 1) ? t_in - 1 : hi;
           if (hi >= lo) begin
-            layer_access.push_back('{layer: l, blk: b, group: -1, base: base + lo * rb,
+            layer_access.push_back('{layer: gl, blk: b, group: -1, base: base + lo * rb,
                                    size: (hi - lo + 1) * rb});
           end
         end
         for (int og = 0; og < n_og; og++) begin
           if (r.residual) begin
-            layer_access.push_back('{layer: l, blk: b, group: og,
+            layer_access.push_back('{layer: gl, blk: b, group: og,
                                    base: int'(r.res_base) + t0 * row_bytes(cout),
                                    size: cnt * row_bytes(cout)});
           end
           if (l != layers - 1) begin
-            layer_access.push_back('{layer: l, blk: b, group: og,
+            layer_access.push_back('{layer: gl, blk: b, group: og,
                                    base: int'(r.out_base) + t0 * row_bytes(cout),
                                    size: cnt * row_bytes(cout)});
           end
@@ -407,7 +459,9 @@ module tb_cgn_seq;
             w.base    = base;
             w.count   = cnt;
             w.first   = (b == 0) && (og == 0) && (rg == 0) && (r.op != OpDwpw);
-            w.layer   = l;
+            w.layer   = gl;
+            w.lidx   = l;
+            w.chunk   = number;
             w.dw_need = (r.op == OpDwpw && og == 0) ? dw_total - n_cg + rg + 1 : 0;
             if (r.op == OpDwpw) begin
               w.base  = half;
@@ -438,7 +492,9 @@ module tb_cgn_seq;
             end
             exp_win.push_back(w);
             exp_pass.push_back('{count: cnt, first: (rg == 0), last: (rg == n_rg - 1),
-                               perf: (s > 1) ? 1 : (r.op == OpDwpw || k == 1) ? 2 : 0});
+                               perf: (s > 1) ? 1 : (r.op == OpDwpw || k == 1) ? 2 : 0,
+                               chunk: number, ctx: int'(c.ctx), layer: gl, blk: b,
+                               blk_first: (og == 0) && (rg == 0)});
             if (rg == n_rg - 1) begin
               exp_post_t q;
               q.count       = cnt;
@@ -451,7 +507,9 @@ module tb_cgn_seq;
               q.residual    = r.residual;
               q.final_layer = (l == layers - 1);
               q.layer_end   = (b == nb - 1) && (og == n_og - 1);
-              q.layer       = l;
+              q.layer       = gl;
+              q.chunk       = number;
+              q.ctx         = int'(c.ctx);
               q.blk         = b;
               q.first       = (b == 0) && (og == 0);
               exp_post.push_back(q);
@@ -461,8 +519,17 @@ module tb_cgn_seq;
       end
       t_in = t_out;
     end
-    exp_frames = t_in;
-    exp_layers = layers;
+    ch.number      = number;
+    ch.rec         = c;
+    ch.frames      = t_in;
+    ch.first_layer = layer_base;
+    ch.last_layer  = layer_base + layers - 1;
+    ch.accepted    = cycle;
+    ch.consumed    = 1'b0;
+    inflight.push_back(ch);
+    accepted_at[number]   = cycle;
+    consumed_flag[number] = 1'b0;
+    layer_base += layers;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -473,8 +540,8 @@ module tb_cgn_seq;
   // write buffer seen empty after it, before the command.
   function automatic void check_dw_input(exp_dw_t e);
     int prev, t, blen, last_step, reach, last_blk;
-    if (e.layer == 0) begin
-      if (last_empty_cycle <= chunk_start_cycle) begin
+    if (e.lidx == 0) begin
+      if (last_empty_cycle <= accepted_at[e.chunk]) begin
         fail("depthwise of layer 0 before the chunk input landed");
       end
       return;
@@ -674,7 +741,14 @@ module tb_cgn_seq;
 
   longint tiles_accepted;
 
-  assign pass_ready = pass_coin && (wins_accepted > passes_accepted) && (tiles_accepted > passes_accepted);
+  // In timed runs the array holds a pass for its step count, a post takes its
+  // step count after the pass before it, and the depthwise engine four cycles
+  // per step.
+  bit     timed;
+  longint array_free_at;
+
+  assign pass_ready = pass_coin && (wins_accepted > passes_accepted) && (tiles_accepted > passes_accepted)
+      && (!timed || array_free_at <= cycle);
   assign post_ready = post_coin && (lasts_accepted > posts_accepted);
 
   always @(posedge clk) begin
@@ -721,6 +795,9 @@ module tb_cgn_seq;
 
   always @(posedge clk) begin
     cycle            <= cycle + 1;
+    if (timed) begin
+      if (pass_valid && pass_ready) array_free_at <= cycle + longint'(pass.count);
+    end
     wgt_req_ready    <= coin(ready_pct_wgt);
     prm_req_ready    <= coin(ready_pct_prm);
     win_cmd_ready    <= coin(ready_pct_win);
@@ -731,7 +808,7 @@ module tb_cgn_seq;
     lane_start_ready <= NumLanes'($urandom) & {NumLanes{coin(ready_pct_lane)}};
     lane_gnt.lane    <= LaneWidth'($urandom);
     lane_gnt.bank    <= 1'($urandom);
-    mxu_idle         <= coin(10);
+    mxu_idle         <= timed ? (array_free_at <= cycle + 1) && !(pass_valid && pass_ready) : coin(10);
     dw_ready         <= coin(ready_pct_dw);
     vpu_idle         <= coin(50);
   end
@@ -760,7 +837,7 @@ module tb_cgn_seq;
         void'(post_due.pop_front());
         post_done            <= 1'b1;
         last_post_done_cycle <= cycle + 1;
-        wr_busy              <= urange(0, 4);
+        wr_busy              <= timed ? 1 : urange(0, 4);
         spad_wr_empty        <= 1'b0;
         begin
           int key;
@@ -778,7 +855,7 @@ module tb_cgn_seq;
         dw_done  <= 1'b1;
         dws_done <= dws_done + 1;
         dw_done_cycle[dws_done+1] = cycle + 1;
-        wr_busy       <= urange(0, 4);
+        wr_busy       <= timed ? 1 : urange(0, 4);
         spad_wr_empty <= 1'b0;
       end
 
@@ -844,12 +921,17 @@ module tb_cgn_seq;
                  e.layer
                  ));
           end
-          if (e.first) begin
+          // A chunk's first layer reads only the chunk input
+          if (e.first && e.lidx == 0) begin
+            if (last_empty_cycle <= accepted_at[e.chunk]) begin
+              fail("first window started before the chunk input landed");
+            end
+          end else if (e.first) begin
             if (layers_done != e.layer) begin
               fail($sformatf("layer %0d window started with %0d layers done", e.layer, layers_done
                    ));
             end
-            if (last_empty_cycle <= last_post_done_cycle || last_empty_cycle <= chunk_start_cycle) begin
+            if (last_empty_cycle <= last_post_done_cycle) begin
               fail("layer window started before the writes landed");
             end
           end
@@ -877,7 +959,7 @@ module tb_cgn_seq;
           e = exp_pass.pop_front();
           last_perf <= e.perf;
           if (int'(pass.count) != e.count || pass.first != e.first || pass.last != e.last
-              || pass.ctx != cur_chunk.ctx) begin
+              || int'(pass.ctx) != e.ctx) begin
             fail($sformatf(
                  "pass count %0d first %0d last %0d, expected %0d %0d %0d",
                  pass.count,
@@ -902,7 +984,7 @@ module tb_cgn_seq;
               || int'(post.out_base) != e.out_base || int'(post.res_base) != e.res_base
               || int'(post.cout) != e.cout || post.act != e.act || post.residual != e.residual
               || post.final_layer != e.final_layer || post.layer_end != e.layer_end
-              || int'(post.pbuf) != (e.layer % 2) || post.ctx != cur_chunk.ctx) begin
+              || int'(post.pbuf) != (e.layer % 2) || int'(post.ctx) != e.ctx) begin
             fail($sformatf(
                  "post count %0d t0 %0d group %0d end %0d final %0d, expected %0d %0d %0d %0d %0d (layer %0d)",
                  post.count,
@@ -922,14 +1004,20 @@ module tb_cgn_seq;
             fail($sformatf("post of layer %0d before its parameters arrived", e.layer));
           end
           if (e.first && (post_due.size() != 0 || last_empty_cycle <= last_post_done_cycle
-              || last_empty_cycle <= chunk_start_cycle)) begin
+              || last_empty_cycle <= accepted_at[e.chunk])) begin
             fail($sformatf("first post of layer %0d before the posts before it landed", e.layer));
           end
           if (e.final_layer && (!gnt_seen || int'(post.lane) != gnt_lane || post.bank != gnt_bank)) begin
             fail("final post without the granted lane bank");
           end
-          post_due.push_back(((post_due.size() > 0) ? post_due[$] : cycle) + longint'(urange(1, 30
-                             )));
+          if (timed) begin
+            longint start;
+            start = (post_due.size() > 0 && post_due[$] > array_free_at) ? post_due[$] : array_free_at;
+            post_due.push_back(start + longint'(post.count) + 8);
+          end else begin
+            post_due.push_back(((post_due.size() > 0) ? post_due[$] : cycle) + longint'(urange(1, 30
+                               )));
+          end
           post_end.push_back(e.layer_end);
           post_key.push_back(e.layer * 100000 + e.blk * 100 + e.group);
         end
@@ -937,13 +1025,13 @@ module tb_cgn_seq;
 
       if (prm_req_valid && prm_req_ready) begin
         last_progress <= cycle;
-        if (exp_prm.size() <= prm_reqs_seen) begin
+        if (exp_prm.size() == 0) begin
           fail("unexpected parameter request");
         end else begin
           exp_prm_t e;
-          e = exp_prm[prm_reqs_seen];
+          e = exp_prm.pop_front();
           if (longint'(prm_req.addr) != e.addr || int'(prm_req.beats) != 264
-              || prm_req.ctx != cur_chunk.ctx) begin
+              || int'(prm_req.ctx) != e.ctx) begin
             fail($sformatf("param req addr %0h, expected %0h", prm_req.addr, e.addr));
           end
           if (layers_done < e.layer - 1) begin
@@ -955,8 +1043,8 @@ module tb_cgn_seq;
 
       if (param_valid && param_ready) begin
         last_progress <= cycle;
-        if (int'(param.pbuf) != (param_cmds_seen % 2) || param.ctx != cur_chunk.ctx) begin
-          fail("param command buffer or ctx");
+        if (int'(param.pbuf) != (param_cmds_seen % 2)) begin
+          fail("param command buffer");
         end
         if (layers_done < param_cmds_seen - 1) begin
           fail("param command over a buffer in use");
@@ -966,19 +1054,12 @@ module tb_cgn_seq;
 
       if (lane_req_valid && lane_req_ready) begin
         last_progress <= cycle;
-        if (gnt_seen || lane_req_ctx != cur_chunk.ctx) begin
+        if (gnt_seen || inflight.size() == 0 || lane_req_ctx != inflight[0].rec.ctx) begin
           fail("lane request repeated or wrong ctx");
         end
         gnt_seen <= 1'b1;
         gnt_lane <= int'(lane_gnt.lane);
         gnt_bank <= lane_gnt.bank;
-      end
-
-      if (in_consumed) begin
-        if (layers_done < 1 || consumed_seen != 0) begin
-          fail("in_consumed early or repeated");
-        end
-        consumed_seen <= consumed_seen + 1;
       end
 
       if (dw_valid && dw_ready) begin
@@ -993,7 +1074,7 @@ module tb_cgn_seq;
               || int'(dw.dilation) != e.dilation || int'(dw.pad) != e.pad
               || int'(dw.t_len) != e.t_len || int'(dw.t0) != e.t0 || int'(dw.count) != e.count
               || int'(dw.group) != e.group % 8 || int'(dw.pbuf) != (e.layer % 2)
-              || dw.ctx != cur_chunk.ctx) begin
+              || int'(dw.ctx) != e.ctx) begin
             fail($sformatf(
                  "dw in %0d out %0d ch %0d k %0d d %0d pad %0d len %0d t0 %0d count %0d group %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
                  dw.in_base,
@@ -1026,7 +1107,12 @@ module tb_cgn_seq;
           if (layers_done < e.layer) begin
             dws_early++;
           end
-          dw_due.push_back(((dw_due.size() > 0) ? dw_due[$] : cycle) + longint'(urange(1, 60)));
+          if (timed) begin
+            dw_due.push_back(((dw_due.size() > 0 && dw_due[$] > cycle) ? dw_due[$] : cycle)
+                             + 4 * longint'(dw.count) + 16);
+          end else begin
+            dw_due.push_back(((dw_due.size() > 0) ? dw_due[$] : cycle) + longint'(urange(1, 60)));
+          end
         end
       end
     end
@@ -1071,7 +1157,131 @@ module tb_cgn_seq;
       int both;
       both = (prm_reqs_seen < param_cmds_seen) ? prm_reqs_seen : param_cmds_seen;
       if (both > params_done + param_due.size()) begin
-        param_due.push_back(cycle + longint'(urange(1, 40)));
+        param_due.push_back(cycle + (timed ? 600 : longint'(urange(1, 40))));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Directed programs
+  // ---------------------------------------------------------------------------
+  function automatic cgn_layer_t conv_layer(int cin, int cout, int k, int s, int pad, int in_base,
+                                            int out_base);
+    cgn_layer_t r;
+    r           = '0;
+    r.op        = OpConv;
+    r.act       = ActRelu;
+    r.kernel    = 4'(k);
+    r.stride    = 3'(s);
+    r.dilation  = 4'd1;
+    r.pad       = 8'(pad);
+    r.cin       = 9'(cin);
+    r.cout      = 9'(cout);
+    r.in_base   = 20'(in_base);
+    r.out_base  = 20'(out_base);
+    r.param_off = 32'(32 * urange(0, 100000));
+    r.tile_off  = 32'(32 * urange(0, 100000));
+    return r;
+  endfunction
+
+  function automatic cgn_layer_t dwpw_layer(int cin, int cout, int dk, int dd, int dpad, int in_base,
+                                            int out_base, int dw_base, bit residual);
+    cgn_layer_t r;
+    r             = conv_layer(cin, cout, 1, 1, 0, in_base, out_base);
+    r.op          = OpDwpw;
+    r.act         = ActTable;
+    r.dw_kernel   = 4'(dk);
+    r.dw_dilation = 4'(dd);
+    r.dw_pad      = 8'(dpad);
+    r.dw_base     = 20'(dw_base);
+    r.residual    = residual;
+    r.res_base    = 20'(residual ? in_base : 0);
+    return r;
+  endfunction
+
+  // The reference network with ping-pong regions and one depthwise region
+  function automatic int make_reference(int slot);
+    int base1, dw;
+    base1 = 5120 * 64;
+    dw    = 2 * base1;
+    programs[slot][0] = conv_layer(1, 16, 5, 1, 2, 0, 0);
+    programs[slot][1] = conv_layer(16, 64, 5, 1, 2, 0, base1);
+    programs[slot][2] = conv_layer(64, 256, 15, 5, 7, base1, 0);
+    for (int b = 0; b < 8; b++) begin
+      programs[slot][3+b] = dwpw_layer(256, 256, 15, 1, 7, (b % 2) ? base1 : 0,
+                                       (b % 2) ? 0 : base1, dw, 1'b1);
+    end
+    programs[slot][11] = conv_layer(256, 5, 1, 1, 0, base1, 0);
+    return 12;
+  endfunction
+
+  // Consecutive DWPW layers of varied widths whose depthwise regions move,
+  // change row size and alias the halves and maps of the layer before
+  function automatic int make_dwpw_chain(int slot, int samples);
+    int chans[7] = '{16, 48, A, 100, 128, 200, 256};
+    int layers, cin, cout, in_base, out_base, dw, prev_dw, prev_half, region;
+    layers   = urange(3, 8);
+    region   = A * urange(20, 60);
+    cin      = chans[urange(0, 6)];
+    in_base  = 0;
+    out_base = region;
+    programs[slot][0] = conv_layer(1, cin, 5, 1, 2, 0, out_base);
+    prev_dw   = A * urange(0, 40);
+    prev_half = 0;
+    for (int l = 1; l < layers - 1; l++) begin
+      int sel;
+      in_base  = out_base;
+      out_base = (in_base == region) ? 0 : region;
+      cout     = chans[urange(0, 6)];
+      while (samples * row_bytes(cout) > SpadLimit / 2) cout = chans[urange(0, 2)];
+      sel = urange(0, 5);
+      case (sel)
+        0: dw = prev_dw;
+        1: dw = prev_dw + A * ((prev_half / A) / 2);
+        2: dw = in_base;
+        3: dw = out_base + A * urange(0, 8);
+        4: dw = A * urange(0, 40);
+        default: dw = 2 * region + A * urange(0, 8);
+      endcase
+      programs[slot][l] = dwpw_layer(cin, cout, urange(1, 15), urange(1, 3), 0, in_base, out_base,
+                                     dw, (cout == cin) && (cout >= A) && (urange(0, 1) == 1));
+      programs[slot][l].dw_pad = 8'(urange(0, (int'(programs[slot][l].dw_kernel) - 1)
+                                        * int'(programs[slot][l].dw_dilation)));
+      prev_dw   = dw;
+      prev_half = int'(Cfg.AccDepth) * dw_row_bytes(cin);
+      cin       = cout;
+    end
+    programs[slot][layers-1] = conv_layer(cin, 5, 1, 1, 0, out_base, 0);
+    return layers;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Timed measurements
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n && timed) begin
+      if (pass_valid && pass_ready && exp_pass.size() > 0) begin
+        exp_pass_t e;
+        e = exp_pass[0];
+        if (last_pass_chunk >= 0 && e.chunk != last_pass_chunk) begin
+          if (cycle - last_pass_end > chunk_gap_max) chunk_gap_max = cycle - last_pass_end;
+        end
+        if (!first_pass_at.exists(e.chunk)) first_pass_at[e.chunk] = cycle;
+        last_pass_of[e.chunk] = cycle;
+        if (e.blk_first && e.blk == lay_nblk[e.layer] - 1) last_blk_start[e.layer] = cycle;
+        layer_end_at[e.layer] = cycle + longint'(e.count);
+        last_pass_chunk = e.chunk;
+        last_pass_end   = cycle + longint'(e.count);
+      end
+      if (prm_req_valid && prm_req_ready && exp_prm.size() > 0) begin
+        if (!first_prm_at.exists(exp_prm[0].chunk)) first_prm_at[exp_prm[0].chunk] = cycle;
+      end
+      if (dw_valid && dw_ready && exp_dw.size() > 0) begin
+        if (!dw_first_at.exists(exp_dw[0].layer)) dw_first_at[exp_dw[0].layer] = cycle;
+      end
+      if (perf_dw_wait && exp_win.size() > 0) begin
+        if (exp_win[0].layer > chunk_first_dwpw[exp_win[0].chunk]) pw_wait_late++;
       end
     end
   end
@@ -1079,20 +1289,33 @@ module tb_cgn_seq;
   // ---------------------------------------------------------------------------
   // Chunk source and lane starts
   // ---------------------------------------------------------------------------
-  task automatic offer_chunk(int n, bit abort);
+  // kind 0 is a random program, 1 a DWPW chain and 2 the reference network
+  task automatic offer_chunk(int n, bit abort, int kind);
     cgn_ctx_t c;
     int       slot;
     int       layers;
     int       samples;
 
     slot = n % NumSlots;
-    do begin
-      layers  = (urange(0, 3) == 0) ? 1 : urange(2, 5);
-      samples = pick_samples();
-      make_program(slot, layers, samples);
-    end while (program_frames(
-        slot, layers, samples
-    ) > int'(Cfg.MaxFrames));
+    if (kind == 2) begin
+      samples = 5120;
+      layers  = make_reference(slot);
+    end else if (kind == 1) begin
+      do begin
+        samples = (urange(0, 1) == 0) ? urange(1, 1300) : urange(1, 3000);
+        layers  = make_dwpw_chain(slot, samples);
+      end while (program_frames(
+          slot, layers, samples
+      ) > int'(Cfg.MaxFrames));
+    end else begin
+      do begin
+        layers  = (urange(0, 3) == 0) ? 1 : urange(2, 5);
+        samples = pick_samples();
+        make_program(slot, layers, samples);
+      end while (program_frames(
+          slot, layers, samples
+      ) > int'(Cfg.MaxFrames));
+    end
     slot_info[slot].layers      = 6'(layers);
     slot_info[slot].weight_addr = dram_addr_t'({$urandom, $urandom}) & 40'hFF_FFF0_0000;
     slot_info[slot].state       = SlotValid;
@@ -1104,7 +1327,7 @@ module tb_cgn_seq;
     c.samples                   = sample_cnt_t'(samples);
     c.sample_addr               = dram_addr_t'(n * 4096);
 
-    repeat (urange(0, 20)) @(posedge clk);
+    if (!timed) repeat (urange(0, 20)) @(posedge clk);
     in_chunk <= c;
     in_valid <= 1'b1;
     @(posedge clk);
@@ -1116,113 +1339,222 @@ module tb_cgn_seq;
     end
     in_valid <= 1'b0;
 
-    ready_pct_wgt     = (urange(0, 2) == 0) ? 100 : urange(5, 90);
-    ready_pct_prm     = urange(5, 100);
-    ready_pct_win     = (urange(0, 2) == 0) ? 100 : urange(5, 90);
-    ready_pct_pass    = (urange(0, 2) == 0) ? 100 : urange(5, 90);
-    ready_pct_post    = urange(5, 100);
-    ready_pct_param   = urange(5, 100);
-    ready_pct_lane    = urange(5, 100);
-    ready_pct_dw      = urange(5, 100);
-    ready_pct_empty   = (urange(0, 3) == 0) ? 15 : 90;
+    if (timed) begin
+      ready_pct_wgt   = 100;
+      ready_pct_prm   = 100;
+      ready_pct_win   = 100;
+      ready_pct_pass  = 100;
+      ready_pct_post  = 100;
+      ready_pct_param = 100;
+      ready_pct_lane  = 100;
+      ready_pct_dw    = 100;
+      ready_pct_empty = 100;
+    end else begin
+      ready_pct_wgt   = (urange(0, 2) == 0) ? 100 : urange(5, 90);
+      ready_pct_prm   = urange(5, 100);
+      ready_pct_win   = (urange(0, 2) == 0) ? 100 : urange(5, 90);
+      ready_pct_pass  = (urange(0, 2) == 0) ? 100 : urange(5, 90);
+      ready_pct_post  = urange(5, 100);
+      ready_pct_param = urange(5, 100);
+      ready_pct_lane  = urange(5, 100);
+      ready_pct_dw    = urange(5, 100);
+      ready_pct_empty = (urange(0, 3) == 0) ? 15 : 90;
+    end
 
-    cur_chunk         = c;
-    chunk_start_cycle = cycle;
-    chunk_errors      = 0;
-    exp_tile.delete();
-    exp_win.delete();
-    exp_pass.delete();
-    exp_post.delete();
-    exp_prm.delete();
-    exp_dw.delete();
-    build_expect(c);
-    layers_done     = 0;
-    dws_done        = 0;
-    params_done     = 0;
-    prm_reqs_seen   = 0;
-    param_cmds_seen = 0;
-    consumed_seen   = 0;
-    gnt_seen        = 1'b0;
-    chunk_active    = 1'b1;
-    last_progress   = cycle;
-    $display("chunk %0d: slot %0d layers %0d samples %0d frames %0d passes %0d", n, slot, layers,
-             samples, exp_frames, exp_pass.size());
+    // The accepted chunk is the newest in flight
+    begin
+      int base;
+      base = layer_base;
+      build_expect(c, n);
+      chunk_first_dwpw[n] = inflight[inflight.size()-1].first_dwpw;
+      for (int l = 0; l < layers; l++) begin
+        lay_dwpw[base+l]  = (programs[slot][l].op == OpDwpw);
+        lay_chunk[base+l] = n;
+      end
+    end
+    last_progress = cycle;
+    $display("chunk %0d: slot %0d layers %0d samples %0d frames %0d", n, slot, layers, samples,
+             inflight[inflight.size()-1].frames);
 
-    // Reset in mid-chunk, then drop every expectation of the chunk
+    // Reset in mid-chunk, then drop every expectation
     if (abort) begin
       repeat (urange(1, 4000)) @(posedge clk);
       rst_n <= 1'b0;
       @(posedge clk);
-      exp_tile.delete();
-      exp_win.delete();
-      exp_pass.delete();
-      exp_post.delete();
-      exp_prm.delete();
-      exp_dw.delete();
-      if (chunk_active && chunk_errors > 0) chunks_failed++;
-      chunk_active = 1'b0;
+      if (inflight.size() > 0 && chunk_errors > 0) chunks_failed++;
+      clear_expect();
       repeat (urange(1, 4)) @(posedge clk);
-      layers_done     = 0;
-      dws_done        = 0;
-      params_done     = 0;
-      prm_reqs_seen   = 0;
-      param_cmds_seen = 0;
-      consumed_seen   = 0;
-      gnt_seen        = 1'b0;
-      last_progress   = cycle;
+      last_progress = cycle;
       rst_n <= 1'b1;
       resets_done++;
       $display("chunk %0d: reset in mid-chunk", n);
     end
 
     // The source offers the next chunk once this one has read its input
-    while (chunk_active && consumed_seen == 0) begin
+    while (consumed_flag.exists(n) && !consumed_flag[n]) begin
       if (cycle - last_progress > Watchdog) begin
-        $display("exp queues: tile %0d win %0d pass %0d post %0d", exp_tile.size(), exp_win.size(),
-                 exp_pass.size(), exp_post.size());
+        $display("exp queues: tile %0d win %0d pass %0d post %0d dw %0d prm %0d", exp_tile.size(),
+                 exp_win.size(), exp_pass.size(), exp_post.size(), exp_dw.size(), exp_prm.size());
         $fatal(1, "watchdog: no progress on chunk %0d", n);
       end
       @(posedge clk);
     end
   endtask
 
-  // Lane start ends a chunk
+  function automatic void clear_expect();
+    exp_tile.delete();
+    exp_win.delete();
+    exp_pass.delete();
+    exp_post.delete();
+    exp_prm.delete();
+    exp_dw.delete();
+    inflight.delete();
+    consumed_flag.delete();
+    post_done_at.delete();
+    blk_posts_done.delete();
+    half_readers.delete();
+    layer_access.delete();
+    dw_done_cycle.delete();
+    layer_base      = 0;
+    layers_done     = 0;
+    dws_done        = 0;
+    params_done     = 0;
+    prm_reqs_seen   = 0;
+    param_cmds_seen = 0;
+    gnt_seen        = 1'b0;
+    chunk_errors    = 0;
+  endfunction
+
+  function automatic bit owes(int number);
+    return (exp_post.size() > 0 && exp_post[0].chunk == number)
+        || (exp_win.size() > 0 && exp_win[0].chunk == number)
+        || (exp_pass.size() > 0 && exp_pass[0].chunk == number)
+        || (exp_dw.size() > 0 && exp_dw[0].chunk == number)
+        || (exp_prm.size() > 0 && exp_prm[0].chunk == number);
+  endfunction
+
+  // Lane start ends the oldest chunk. A one-layer chunk can see its input
+  // consumed in the cycle of its lane start.
   always @(posedge clk) begin
+    if (rst_n && in_consumed) begin
+      int idx;
+      idx = -1;
+      foreach (inflight[i]) begin
+        if (idx < 0 && !inflight[i].consumed) idx = i;
+      end
+      if (idx < 0) begin
+        fail("in_consumed without a chunk");
+      end else begin
+        if (layers_done <= inflight[idx].first_layer) begin
+          fail("in_consumed before the first layer finished");
+        end
+        inflight[idx].consumed = 1'b1;
+        consumed_flag[inflight[idx].number] = 1'b1;
+      end
+    end
     if (rst_n && (lane_start_valid & lane_start_ready) != '0) begin
       last_progress <= cycle;
-      if (!chunk_active) begin
+      if (inflight.size() == 0) begin
         fail("lane start without a chunk");
       end else begin
+        chunk_t f;
+        f = inflight.pop_front();
         if (!gnt_seen || lane_start_valid[gnt_lane] != 1'b1 || lane_start.bank != gnt_bank
-            || int'(lane_start.frames) != exp_frames || lane_start.chunk != cur_chunk) begin
+            || int'(lane_start.frames) != f.frames || lane_start.chunk != f.rec) begin
           fail("lane start payload");
         end
-        if (exp_tile.size() != 0 || exp_win.size() != 0 || exp_pass.size() != 0
-            || exp_dw.size() != 0 || exp_post.size() != 0 || prm_reqs_seen != exp_layers || param_cmds_seen != exp_layers) begin
-          fail($sformatf(
-               "chunk ended with commands missing: tile %0d win %0d pass %0d post %0d prm %0d/%0d param %0d",
-               exp_tile.size(),
-               exp_win.size(),
-               exp_pass.size(),
-               exp_post.size(),
-               prm_reqs_seen,
-               exp_layers,
-               param_cmds_seen
-               ));
+        if (owes(f.number)) begin
+          fail($sformatf("chunk %0d ended with commands missing", f.number));
         end
-        if (layers_done != exp_layers || consumed_seen != 1) begin
+        if (layers_done <= f.last_layer || !f.consumed) begin
           fail($sformatf(
-               "chunk ended with %0d layers done, %0d consumed", layers_done, consumed_seen));
+               "chunk %0d ended with %0d layers done, consumed %0d", f.number, layers_done, f.consumed));
         end
         if (chunk_errors == 0) begin
           chunks_passed++;
         end else begin
           chunks_failed++;
         end
-        chunk_active = 1'b0;
+        chunk_errors = 0;
+        gnt_seen <= 1'b0;
+        consumed_flag.delete(f.number);
       end
     end
   end
+
+  task automatic drain(string what);
+    while (inflight.size() > 0) begin
+      if (cycle - last_progress > Watchdog) begin
+        $fatal(1, "watchdog: %s never ended", what);
+      end
+      @(posedge clk);
+    end
+    repeat (5) @(posedge clk);
+    if (!seq_idle) begin
+      fail("not idle after the last chunk");
+      chunks_failed++;
+    end
+  endtask
+
+  // Back-to-back reference chunks with the timed models
+  task automatic run_timed();
+    int      chunks;
+    longint  lead_min;
+    longint  dw_lead_max;
+    longint  blk_min;
+    longint  per_chunk;
+    int      dw_pairs;
+    chunks          = 3;
+    timed           = 1'b1;
+    array_free_at   = 0;
+    last_pass_chunk = -1;
+    chunk_gap_max   = 0;
+    pw_wait_late    = 0;
+    for (int n = 0; n < chunks; n++) begin
+      offer_chunk(NumChunks + n, 1'b0, 2);
+    end
+    drain("timed run");
+    timed = 1'b0;
+
+    // Setup and parameters of the next chunk against the last pass of the one before
+    lead_min = 64'h7FFF_FFFF_FFFF;
+    for (int n = 1; n < chunks; n++) begin
+      longint lead;
+      lead = last_pass_of[NumChunks+n-1] - first_prm_at[NumChunks+n];
+      if (lead < lead_min) lead_min = lead;
+    end
+
+    // Depthwise start of each DWPW layer after a DWPW layer, against the
+    // start and length of that layer's last block
+    dw_lead_max = 0;
+    blk_min     = 64'h7FFF_FFFF_FFFF;
+    dw_pairs    = 0;
+    foreach (dw_first_at[gl]) begin
+      if (lay_dwpw.exists(gl - 1) && lay_dwpw[gl-1] && lay_chunk[gl-1] == lay_chunk[gl]) begin
+        longint lead, blk;
+        lead = dw_first_at[gl] - last_blk_start[gl-1];
+        blk  = layer_end_at[gl-1] - last_blk_start[gl-1];
+        if (lead > dw_lead_max) dw_lead_max = lead;
+        if (blk < blk_min) blk_min = blk;
+        dw_pairs++;
+      end
+    end
+    per_chunk = first_pass_at[NumChunks+2] - first_pass_at[NumChunks+1];
+
+    $display("TARGET seq_chunk_gap_cycles measured=%0d (last pass of a chunk to first pass of the next)",
+             chunk_gap_max);
+    $display("TARGET seq_next_chunk_param_lead measured=%0d limit=>0 %s", lead_min,
+             (lead_min > 0) ? "PASS" : "FAIL");
+    $display("TARGET seq_dw_start_in_last_block measured=%0d limit=<%0d %s (%0d layer pairs)",
+             dw_lead_max, blk_min, (dw_pairs > 0 && dw_lead_max < blk_min) ? "PASS" : "FAIL",
+             dw_pairs);
+    $display("TARGET seq_pw_wait_after_first_dwpw measured=%0d cycles over %0d chunks", pw_wait_late,
+             chunks);
+    $display("TARGET seq_model_cycles_per_chunk measured=%0d limit=236300 %s", per_chunk,
+             (per_chunk <= 236300) ? "PASS" : "FAIL");
+    if (lead_min <= 0) fail("next chunk's parameters not loaded ahead of the last pass");
+    if (dw_pairs == 0 || dw_lead_max >= blk_min) fail("depthwise did not start in the last block");
+  endtask
 
   initial begin
     errors           = 0;
@@ -1235,7 +1567,10 @@ module tb_cgn_seq;
     wr_busy          = 0;
     layers_done      = 0;
     params_done      = 0;
-    chunk_active     = 1'b0;
+    layer_base       = 0;
+    timed            = 1'b0;
+    array_free_at    = 0;
+    last_pass_chunk  = -1;
     in_valid         = 1'b0;
     in_chunk         = '0;
     ready_pct_wgt    = 50;
@@ -1248,6 +1583,7 @@ module tb_cgn_seq;
     ready_pct_dw     = 50;
     ready_pct_empty  = 90;
     dws_done         = 0;
+    chunk_errors     = 0;
     for (int s = 0; s < NumSlots; s++) begin
       slot_info[s] = '0;
       for (int l = 0; l < 32; l++) begin
@@ -1260,20 +1596,12 @@ module tb_cgn_seq;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    // DWPW chains, then random programs, both with chunks overlapping
     for (int n = 0; n < NumChunks; n++) begin
-      offer_chunk(n, (n % 64) == 40);
+      offer_chunk(n, (n % 64) == 40, (n < NumChunks / 3) ? 1 : 0);
     end
-    while (chunk_active) begin
-      if (cycle - last_progress > Watchdog) begin
-        $fatal(1, "watchdog: last chunk never ended");
-      end
-      @(posedge clk);
-    end
-    repeat (5) @(posedge clk);
-    if (!seq_idle) begin
-      fail("not idle after the last chunk");
-      chunks_failed++;
-    end
+    drain("random run");
+    run_timed();
 
     $display(
         "checked %0d tiles, %0d windows, %0d passes, %0d posts, %0d depthwise, %0d depthwise waits",
