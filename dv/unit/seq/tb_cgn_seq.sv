@@ -282,6 +282,7 @@ module tb_cgn_seq;
   int         lay_rb               [int];
   int         lay_halo             [int];
   longint     last_empty_cycle;
+  longint     hold_empty_until;
 
   // Timed measurements
   int     last_pass_chunk;
@@ -831,7 +832,7 @@ module tb_cgn_seq;
       if (wr_busy > 0) begin
         wr_busy <= wr_busy - 1;
       end
-      spad_wr_empty <= (wr_busy == 0) && coin(ready_pct_empty);
+      spad_wr_empty <= (wr_busy == 0) && coin(ready_pct_empty) && (cycle >= hold_empty_until);
 
       if (post_due.size() > 0 && post_due[0] <= cycle) begin
         void'(post_due.pop_front());
@@ -1361,6 +1362,9 @@ module tb_cgn_seq;
       ready_pct_empty = (urange(0, 3) == 0) ? 15 : 90;
     end
 
+    // The input write is sometimes held in the write buffer for a while
+    if (!timed && urange(0, 3) == 0) hold_empty_until = cycle + longint'(urange(50, 600));
+
     // The accepted chunk is the newest in flight
     begin
       int base;
@@ -1559,6 +1563,7 @@ module tb_cgn_seq;
   initial begin
     errors           = 0;
     last_empty_cycle = 0;
+    hold_empty_until = 0;
     chunks_passed    = 0;
     chunks_failed    = 0;
     resets_done      = 0;
