@@ -151,12 +151,12 @@ module cgn_seq
     logic final_layer;
   } track_t;
 
-  logic                                track_in_ready;
-  logic                                track_valid;
-  track_t                              track_in;
-  track_t                              track_out;
-  logic            [ PostCntWidth-1:0] track_count;
-  logic                                layer_finished;
+  logic                      track_in_ready;
+  logic                      track_valid;
+  track_t                    track_in;
+  track_t                    track_out;
+  logic   [PostCntWidth-1:0] track_count;
+  logic                      layer_finished;
 
   assign chunk_fire = in_valid_i && in_ready_o;
 
@@ -289,8 +289,8 @@ module cgn_seq
       win_gate_q <= 1'b0;
     end else begin
       win_gate_q <= gen_win_valid && (!gen_win.input_gate || input_landed_q)
-          && (!gen_win.post_gate || post_reached(landed_q, gen_win.post_need))
-          && (!gen_win.dw_gate || dw_reached(dws_landed_q, gen_win.dw_need));
+          && (!gen_win.post_gate || post_reached(landed_q, gen_win.post_need)) &&
+          (!gen_win.dw_gate || dw_reached(dws_landed_q, gen_win.dw_need));
     end
   end
 
@@ -316,9 +316,10 @@ module cgn_seq
     end
   end
 
-  assign post_release = seq_reached(params_done_q, gen_post.seq + 1'b1)
-      && (!gen_post.gate || post_gate_q) && (!gen_post.cmd.final_layer || gnt_valid_q)
-      && track_in_ready;
+  assign post_release = seq_reached(
+      params_done_q, gen_post.seq + 1'b1
+  ) && (!gen_post.gate || post_gate_q) && (!gen_post.cmd.final_layer || gnt_valid_q) &&
+      track_in_ready;
   assign post_valid_o = gen_post_valid && post_release;
   assign post_fire = post_valid_o && post_ready_i;
 
@@ -346,18 +347,21 @@ module cgn_seq
     .count_o    (track_count)
   );
 
-  assign track_in.layer_end   = gen_post.cmd.layer_end;
+  assign track_in.layer_end = gen_post.cmd.layer_end;
   assign track_in.first_layer = gen_post.first_layer;
   assign track_in.final_layer = gen_post.cmd.final_layer;
-  assign layer_finished       = post_done_i && track_valid && track_out.layer_end;
+  assign layer_finished = post_done_i && track_valid && track_out.layer_end;
 
   // ---------------------------------------------------------------------------
   // Depthwise release
   // ---------------------------------------------------------------------------
   // A depthwise command waits for its parameters and for the posts it depends
   // on to land. Both only grow, so a released command stays valid.
-  assign dw_hazard_clear = seq_reached(params_done_q, gen_dw.seq + 1'b1)
-      && post_reached(landed_q, gen_dw.need) && (!gen_dw.input_gate || input_landed_q);
+  assign dw_hazard_clear = seq_reached(
+      params_done_q, gen_dw.seq + 1'b1
+  ) && post_reached(
+      landed_q, gen_dw.need
+  ) && (!gen_dw.input_gate || input_landed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -519,10 +523,11 @@ module cgn_seq
     end
   end
 
-  assign perf_class_o   = mxu_idle_i ? PerfOther : perf_class_q;
-  assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate
-      && !dw_reached(dws_done_q, gen_win.dw_need);
-  assign idle_o         = !setup_busy && !first_busy_q && (tail_state_q == TailIdle);
+  assign perf_class_o = mxu_idle_i ? PerfOther : perf_class_q;
+  assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate && !dw_reached(
+      dws_done_q, gen_win.dw_need
+  );
+  assign idle_o = !setup_busy && !first_busy_q && (tail_state_q == TailIdle);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -590,16 +595,22 @@ module cgn_seq
   a_win_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     win_cmd_valid_o |-> (!gen_win.input_gate || input_landed_q)
-        && (!gen_win.post_gate || post_reached(landed_q, gen_win.post_need))
-        && (!gen_win.dw_gate || dw_reached(dws_landed_q, gen_win.dw_need)));
+        && (!gen_win.post_gate || post_reached(
+      landed_q, gen_win.post_need
+  )) && (!gen_win.dw_gate || dw_reached(
+      dws_landed_q, gen_win.dw_need
+  )));
 
   a_post_landed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    post_valid_o && gen_post.gate |-> post_reached(landed_q, gen_post.post_need));
+    post_valid_o && gen_post.gate |-> post_reached(
+      landed_q, gen_post.post_need
+  ));
 
   a_dw_landed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    dw_valid_o |-> post_reached(landed_q, gen_dw.need) && (!gen_dw.input_gate || input_landed_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dw_valid_o |-> post_reached(
+      landed_q, gen_dw.need
+  ) && (!gen_dw.input_gate || input_landed_q));
 
   a_dw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

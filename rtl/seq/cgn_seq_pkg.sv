@@ -144,7 +144,7 @@ package cgn_seq_pkg;
     logic [LayerSeqWidth-1:0] seq;
     logic                     first_layer;
     logic                     gate;
-    logic [PostIdxWidth-1:0] post_need;
+    logic [PostIdxWidth-1:0]  post_need;
   } cgn_seq_post_t;
 
   // A depthwise command waits until need posts have landed in the

@@ -85,7 +85,7 @@ module cgn_seq_setup
   logic         [  RegionWidth-1:0] prev_half_q;
   logic         [  RegionWidth-1:0] prev_odd_base_q;
   spad_addr_t                       prev_in_base_q;
-  logic         [   RegionWidth-1:0] prev_in_size_q;
+  logic         [  RegionWidth-1:0] prev_in_size_q;
   spad_addr_t                       prev_out_base_q;
   spad_addr_t                       prev_res_base_q;
   logic                             prev_residual_q;
@@ -149,6 +149,18 @@ module cgn_seq_setup
   logic         [ PostIdxWidth-1:0] end_even_q;
   logic         [ PostIdxWidth-1:0] end_odd_q;
   logic         [  RegionWidth-1:0] odd_base_q;
+  logic         [  RegionWidth-1:0] even_base;
+  logic         [  RegionWidth-1:0] half;
+  logic         [  RegionWidth-1:0] both_halves;
+  logic         [  RegionWidth-1:0] in_base;
+  logic         [  RegionWidth-1:0] prev_even_base;
+  logic         [  RegionWidth-1:0] prev_in_base;
+  logic         [  RegionWidth-1:0] prev_out_base;
+  logic         [  RegionWidth-1:0] prev_res_base;
+  logic                             alias_in;
+  logic                             alias_out;
+  logic                             alias_res;
+  logic                             alias_read;
 
   logic                             div_start;
   logic         [     DivWidth-1:0] div_num;
@@ -166,15 +178,29 @@ module cgn_seq_setup
   logic                             push_done;
   logic                             last_layer;
 
-  assign last_layer  = ({1'b0, layer_q} == layers_q - 1'b1);
+  assign last_layer = ({1'b0, layer_q} == layers_q - 1'b1);
 
-  function automatic logic overlap(input logic [RegionWidth-1:0] a_base,
-                                   input logic [RegionWidth-1:0] a_size,
-                                   input logic [RegionWidth-1:0] b_base,
-                                   input logic [RegionWidth-1:0] b_size);
+  function automatic logic overlap(
+      input logic [RegionWidth-1:0] a_base, input logic [RegionWidth-1:0] a_size,
+      input logic [RegionWidth-1:0] b_base, input logic [RegionWidth-1:0] b_size);
     return (a_size != '0) && (b_size != '0) && (a_base < b_base + b_size)
         && (b_base < a_base + a_size);
   endfunction
+
+  // Regions for the alias checks
+  assign even_base = RegionWidth'(rec_q.dw_base);
+  assign half = RegionWidth'(half_bytes_q);
+  assign both_halves = RegionWidth'(half_bytes_q) << 1;
+  assign in_base = RegionWidth'(rec_q.in_base);
+  assign prev_even_base = RegionWidth'(prev_dw_base_q);
+  assign prev_in_base = RegionWidth'(prev_in_base_q);
+  assign prev_out_base = RegionWidth'(prev_out_base_q);
+  assign prev_res_base = RegionWidth'(prev_res_base_q);
+
+  assign alias_in = overlap(even_base, both_halves, prev_in_base, prev_in_size_q);
+  assign alias_out = overlap(even_base, both_halves, prev_out_base, in_size_q);
+  assign alias_res = prev_residual_q && overlap(even_base, both_halves, prev_res_base, in_size_q);
+  assign alias_read = prev_dwpw_q && overlap(in_base, in_size_q, prev_even_base, prev_half_q << 1);
 
   // ---------------------------------------------------------------------------
   // Divider operands
@@ -269,13 +295,13 @@ module cgn_seq_setup
       unique case (state_q)
         SuIdle: begin
           if (start_i) begin
-            state_q          <= SuFetch;
-            layer_q          <= '0;
-            layers_q         <= layers_i;
-            slot_q           <= slot_i;
-            ctx_q            <= ctx_i;
-            weight_addr_q    <= weight_addr_i;
-            t_in_q           <= StepWidth'(samples_i);
+            state_q       <= SuFetch;
+            layer_q       <= '0;
+            layers_q      <= layers_i;
+            slot_q        <= slot_i;
+            ctx_q         <= ctx_i;
+            weight_addr_q <= weight_addr_i;
+            t_in_q        <= StepWidth'(samples_i);
           end
         end
         SuFetch:     state_q <= SuWait;
@@ -454,34 +480,19 @@ module cgn_seq_setup
         end_even_q <= prev_post_base_q + even_off_q;
         end_odd_q  <= prev_post_base_q + odd_off_q;
       end
-      // Half k of this layer against the previous layer's halves, and both
-      // halves against its input, output and residual regions, which its own
-      // passes, depthwise commands and posts still use
+      // Each half against the previous layer's halves, and both halves
+      // against the regions the previous layer's passes, depthwise commands
+      // and posts still use
       SuAlias: begin
-        even_on_even_q <= prev_dwpw_q && overlap(
-            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q),
-            RegionWidth'(prev_dw_base_q), prev_half_q);
+        even_on_even_q <= prev_dwpw_q && overlap(even_base, half, prev_even_base, prev_half_q);
         even_on_odd_q <= prev_dwpw_q && prev_multi_q && overlap(
-            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q),
-            prev_odd_base_q, prev_half_q);
-        odd_on_even_q <= prev_dwpw_q && overlap(
-            odd_base_q, RegionWidth'(half_bytes_q),
-            RegionWidth'(prev_dw_base_q), prev_half_q);
+            even_base, half, prev_odd_base_q, prev_half_q
+        );
+        odd_on_even_q <= prev_dwpw_q && overlap(odd_base_q, half, prev_even_base, prev_half_q);
         odd_on_odd_q <= prev_dwpw_q && prev_multi_q && overlap(
-            odd_base_q, RegionWidth'(half_bytes_q),
-            prev_odd_base_q, prev_half_q);
-        alias_all_q <= overlap(
-            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q) << 1,
-            RegionWidth'(prev_in_base_q), prev_in_size_q)
-            || overlap(
-            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q) << 1,
-            RegionWidth'(prev_out_base_q), in_size_q)
-            || (prev_residual_q && overlap(
-            RegionWidth'(rec_q.dw_base), RegionWidth'(half_bytes_q) << 1,
-            RegionWidth'(prev_res_base_q), in_size_q))
-            || (prev_dwpw_q && overlap(
-            RegionWidth'(rec_q.in_base), in_size_q,
-            RegionWidth'(prev_dw_base_q), prev_half_q << 1));
+            odd_base_q, half, prev_odd_base_q, prev_half_q
+        );
+        alias_all_q <= alias_in || alias_out || alias_res || alias_read;
       end
       // A half waits for the last previous block that reads it, or for the
       // whole previous layer when the regions alias in any other way
@@ -579,9 +590,9 @@ module cgn_seq_setup
     lay_o.half_need_odd  = half_odd_q;
   end
 
-  assign prm_o.addr  = param_addr_q;
-  assign prm_o.seq   = seq_q;
-  assign prm_o.ctx   = ctx_q;
+  assign prm_o.addr = param_addr_q;
+  assign prm_o.seq  = seq_q;
+  assign prm_o.ctx  = ctx_q;
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -285,21 +285,23 @@ module tb_cgn_seq;
   longint     hold_empty_until;
 
   // Timed measurements
-  int     last_pass_chunk;
-  longint last_pass_at;
-  longint last_pass_end;
-  longint first_pass_at   [int];
-  longint last_pass_of    [int];
-  longint first_prm_at    [int];
-  longint last_blk_start  [int];
-  longint layer_end_at    [int];
-  longint dw_first_at     [int];
-  int     lay_nblk        [int];
-  int     chunk_first_dwpw[int];
-  bit     lay_dwpw        [int];
-  int     lay_chunk       [int];
-  longint chunk_gap_max;
-  longint pw_wait_late;
+  int         last_pass_chunk;
+  longint     last_pass_at;
+  longint     last_pass_end;
+  longint     first_pass_at        [int];
+  longint     last_pass_of         [int];
+  longint     first_prm_at         [int];
+  longint     last_blk_start       [int];
+  longint     layer_start_at       [int];
+  longint     layer_idle           [int];
+  longint     layer_end_at         [int];
+  longint     dw_first_at          [int];
+  int         lay_nblk             [int];
+  int         chunk_first_dwpw     [int];
+  bit         lay_dwpw             [int];
+  int         lay_chunk            [int];
+  longint     chunk_gap_max;
+  longint     pw_wait_late;
 
   typedef struct {
     int layer;
@@ -307,7 +309,7 @@ module tb_cgn_seq;
     int base;
     int size;
   } reader_t;
-  reader_t half_readers [$];
+  reader_t half_readers[$];
 
   // Scratchpad use of earlier layers that a depthwise write must not overtake:
   // convolution input rows of a block, residual reads and output writes of a post
@@ -371,14 +373,14 @@ module tb_cgn_seq;
     end
     ch.first_dwpw = -1;
 
-    t_in   = int'(c.samples);
-    wa     = longint'(slot_info[c.slot].weight_addr);
-    layers = int'(slot_info[c.slot].layers);
+    t_in          = int'(c.samples);
+    wa            = longint'(slot_info[c.slot].weight_addr);
+    layers        = int'(slot_info[c.slot].layers);
     for (int l = 0; l < layers; l++) begin
       cgn_layer_t r;
       int s, k, d, pad, cin, cout, t_out, nb, blen, n_og, n_rg, n_cg, p, rb, base, gl;
-      r     = programs[c.slot][l];
-      gl    = layer_base + l;
+      r  = programs[c.slot][l];
+      gl = layer_base + l;
       if (r.op == OpDwpw && ch.first_dwpw < 0) ch.first_dwpw = gl;
       s     = int'(r.stride);
       k     = int'(r.kernel);
@@ -598,8 +600,8 @@ module tb_cgn_seq;
       a = layer_access[i];
       if (a.layer < e.layer && a.base < hi && lo < a.base + a.size) begin
         if (a.group < 0) begin
-          pending = !blk_posts_done.exists(a.layer * 1000 + a.blk)
-              || blk_posts_done[a.layer*1000+a.blk] < lay_nog[a.layer];
+          pending = !blk_posts_done.exists(a.layer * 1000 + a.blk) ||
+              blk_posts_done[a.layer*1000+a.blk] < lay_nog[a.layer];
         end else begin
           pending = !post_done_at.exists(a.layer * 100000 + a.blk * 100 + a.group);
         end
@@ -795,23 +797,23 @@ module tb_cgn_seq;
   endfunction
 
   always @(posedge clk) begin
-    cycle            <= cycle + 1;
+    cycle <= cycle + 1;
     if (timed) begin
       if (pass_valid && pass_ready) array_free_at <= cycle + longint'(pass.count);
     end
-    wgt_req_ready    <= coin(ready_pct_wgt);
-    prm_req_ready    <= coin(ready_pct_prm);
-    win_cmd_ready    <= coin(ready_pct_win);
-    pass_coin        <= coin(ready_pct_pass);
-    post_coin        <= coin(ready_pct_post);
-    param_ready      <= coin(ready_pct_param);
-    lane_req_ready   <= coin(ready_pct_lane);
+    wgt_req_ready <= coin(ready_pct_wgt);
+    prm_req_ready <= coin(ready_pct_prm);
+    win_cmd_ready <= coin(ready_pct_win);
+    pass_coin <= coin(ready_pct_pass);
+    post_coin <= coin(ready_pct_post);
+    param_ready <= coin(ready_pct_param);
+    lane_req_ready <= coin(ready_pct_lane);
     lane_start_ready <= NumLanes'($urandom) & {NumLanes{coin(ready_pct_lane)}};
-    lane_gnt.lane    <= LaneWidth'($urandom);
-    lane_gnt.bank    <= 1'($urandom);
-    mxu_idle         <= timed ? (array_free_at <= cycle + 1) && !(pass_valid && pass_ready) : coin(10);
-    dw_ready         <= coin(ready_pct_dw);
-    vpu_idle         <= coin(50);
+    lane_gnt.lane <= LaneWidth'($urandom);
+    lane_gnt.bank <= 1'($urandom);
+    mxu_idle <= timed ? (array_free_at <= cycle + 1) && !(pass_valid && pass_ready) : coin(10);
+    dw_ready <= coin(ready_pct_dw);
+    vpu_idle <= coin(50);
   end
 
   // Post completions in order, after a random delay, with the write buffer
@@ -1109,7 +1111,8 @@ module tb_cgn_seq;
             dws_early++;
           end
           if (timed) begin
-            dw_due.push_back(((dw_due.size() > 0 && dw_due[$] > cycle) ? dw_due[$] : cycle)
+            dw_due.push_back(
+                ((dw_due.size() > 0 && dw_due[$] > cycle) ? dw_due[$] : cycle)
                              + 4 * longint'(dw.count) + 16);
           end else begin
             dw_due.push_back(((dw_due.size() > 0) ? dw_due[$] : cycle) + longint'(urange(1, 60)));
@@ -1185,8 +1188,8 @@ module tb_cgn_seq;
     return r;
   endfunction
 
-  function automatic cgn_layer_t dwpw_layer(int cin, int cout, int dk, int dd, int dpad, int in_base,
-                                            int out_base, int dw_base, bit residual);
+  function automatic cgn_layer_t dwpw_layer(int cin, int cout, int dk, int dd, int dpad,
+                                            int in_base, int out_base, int dw_base, bit residual);
     cgn_layer_t r;
     r             = conv_layer(cin, cout, 1, 1, 0, in_base, out_base);
     r.op          = OpDwpw;
@@ -1209,8 +1212,8 @@ module tb_cgn_seq;
     programs[slot][1] = conv_layer(16, 64, 5, 1, 2, 0, base1);
     programs[slot][2] = conv_layer(64, 256, 15, 5, 7, base1, 0);
     for (int b = 0; b < 8; b++) begin
-      programs[slot][3+b] = dwpw_layer(256, 256, 15, 1, 7, (b % 2) ? base1 : 0,
-                                       (b % 2) ? 0 : base1, dw, 1'b1);
+      programs[slot][3+b] =
+          dwpw_layer(256, 256, 15, 1, 7, (b % 2) ? base1 : 0, (b % 2) ? 0 : base1, dw, 1'b1);
     end
     programs[slot][11] = conv_layer(256, 5, 1, 1, 0, base1, 0);
     return 12;
@@ -1221,14 +1224,14 @@ module tb_cgn_seq;
   function automatic int make_dwpw_chain(int slot, int samples);
     int chans[7] = '{16, 48, A, 100, 128, 200, 256};
     int layers, cin, cout, in_base, out_base, dw, prev_dw, prev_half, region;
-    layers   = urange(3, 8);
-    region   = A * urange(20, 60);
-    cin      = chans[urange(0, 6)];
-    in_base  = 0;
-    out_base = region;
+    layers            = urange(3, 8);
+    region            = A * urange(20, 60);
+    cin               = chans[urange(0, 6)];
+    in_base           = 0;
+    out_base          = region;
     programs[slot][0] = conv_layer(1, cin, 5, 1, 2, 0, out_base);
-    prev_dw   = A * urange(0, 40);
-    prev_half = 0;
+    prev_dw           = A * urange(0, 40);
+    prev_half         = 0;
     for (int l = 1; l < layers - 1; l++) begin
       int sel;
       in_base  = out_base;
@@ -1244,13 +1247,27 @@ module tb_cgn_seq;
         4: dw = A * urange(0, 40);
         default: dw = 2 * region + A * urange(0, 8);
       endcase
-      programs[slot][l] = dwpw_layer(cin, cout, urange(1, 15), urange(1, 3), 0, in_base, out_base,
-                                     dw, (cout == cin) && (cout >= A) && (urange(0, 1) == 1));
-      programs[slot][l].dw_pad = 8'(urange(0, (int'(programs[slot][l].dw_kernel) - 1)
-                                        * int'(programs[slot][l].dw_dilation)));
-      prev_dw   = dw;
+      programs[slot][l] = dwpw_layer(
+          cin,
+          cout,
+          urange(
+              1, 15
+          ),
+          urange(
+              1, 3
+          ),
+          0,
+          in_base,
+          out_base,
+          dw,
+          (cout == cin) && (cout >= A) && (urange(
+              0, 1) == 1)
+      );
+      programs[slot][l].dw_pad = 8'(
+          urange(0, (int'(programs[slot][l].dw_kernel) - 1) * int'(programs[slot][l].dw_dilation)));
+      prev_dw = dw;
       prev_half = int'(Cfg.AccDepth) * dw_row_bytes(cin);
-      cin       = cout;
+      cin = cout;
     end
     programs[slot][layers-1] = conv_layer(cin, 5, 1, 1, 0, out_base, 0);
     return layers;
@@ -1272,6 +1289,12 @@ module tb_cgn_seq;
         last_pass_of[e.chunk] = cycle;
         if (e.blk_first && e.blk == lay_nblk[e.layer] - 1) last_blk_start[e.layer] = cycle;
         layer_end_at[e.layer] = cycle + longint'(e.count);
+        if (!layer_start_at.exists(e.layer)) begin
+          layer_start_at[e.layer] = cycle;
+          layer_idle[e.layer]     = 0;
+        end else begin
+          layer_idle[e.layer] += cycle - last_pass_end;
+        end
         last_pass_chunk = e.chunk;
         last_pass_end   = cycle + longint'(e.count);
       end
@@ -1395,7 +1418,9 @@ module tb_cgn_seq;
     end
 
     // The source offers the next chunk once this one has read its input
-    while (consumed_flag.exists(n) && !consumed_flag[n]) begin
+    while (consumed_flag.exists(
+        n
+    ) && !consumed_flag[n]) begin
       if (cycle - last_progress > Watchdog) begin
         $display("exp queues: tile %0d win %0d pass %0d post %0d dw %0d prm %0d", exp_tile.size(),
                  exp_win.size(), exp_pass.size(), exp_post.size(), exp_dw.size(), exp_prm.size());
@@ -1472,7 +1497,11 @@ module tb_cgn_seq;
         end
         if (layers_done <= f.last_layer || !f.consumed) begin
           fail($sformatf(
-               "chunk %0d ended with %0d layers done, consumed %0d", f.number, layers_done, f.consumed));
+               "chunk %0d ended with %0d layers done, consumed %0d",
+               f.number,
+               layers_done,
+               f.consumed
+               ));
         end
         if (chunk_errors == 0) begin
           chunks_passed++;
@@ -1502,12 +1531,12 @@ module tb_cgn_seq;
 
   // Back-to-back reference chunks with the timed models
   task automatic run_timed();
-    int      chunks;
-    longint  lead_min;
-    longint  dw_lead_max;
-    longint  blk_min;
-    longint  per_chunk;
-    int      dw_pairs;
+    int     chunks;
+    longint lead_min;
+    longint dw_lead_max;
+    longint blk_min;
+    longint per_chunk;
+    int     dw_pairs;
     chunks          = 3;
     timed           = 1'b1;
     array_free_at   = 0;
@@ -1544,16 +1573,24 @@ module tb_cgn_seq;
       end
     end
     per_chunk = first_pass_at[NumChunks+2] - first_pass_at[NumChunks+1];
+    foreach (layer_start_at[gl]) begin
+      if (lay_chunk[gl] == NumChunks + 1 && layer_end_at.exists(gl - 1)) begin
+        $display(
+            "INFO timed layer %0d starts %0d cycles after the last pass of the layer before, array idle %0d cycles within it",
+            gl, layer_start_at[gl] - layer_end_at[gl-1], layer_idle[gl]);
+      end
+    end
 
-    $display("TARGET seq_chunk_gap_cycles measured=%0d (last pass of a chunk to first pass of the next)",
-             chunk_gap_max);
+    $display(
+        "TARGET seq_chunk_gap_cycles measured=%0d (last pass of a chunk to first pass of the next)",
+        chunk_gap_max);
     $display("TARGET seq_next_chunk_param_lead measured=%0d limit=>0 %s", lead_min,
              (lead_min > 0) ? "PASS" : "FAIL");
     $display("TARGET seq_dw_start_in_last_block measured=%0d limit=<%0d %s (%0d layer pairs)",
              dw_lead_max, blk_min, (dw_pairs > 0 && dw_lead_max < blk_min) ? "PASS" : "FAIL",
              dw_pairs);
-    $display("TARGET seq_pw_wait_after_first_dwpw measured=%0d cycles over %0d chunks", pw_wait_late,
-             chunks);
+    $display("TARGET seq_pw_wait_after_first_dwpw measured=%0d cycles over %0d chunks",
+             pw_wait_late, chunks);
     $display("TARGET seq_model_cycles_per_chunk measured=%0d limit=236300 %s", per_chunk,
              (per_chunk <= 236300) ? "PASS" : "FAIL");
     if (lead_min <= 0) fail("next chunk's parameters not loaded ahead of the last pass");
