@@ -81,9 +81,9 @@ the wanted rank is found by a two-level prefix sum over 16 groups of 16 bins. Th
 iterative shift-subtract unit. The INT8 input is written into the staging area's INT8 part once the running chunk's
 first layer has read its own input, so normalization of chunk N + 1 overlaps the network of chunk N.
 
-cgn_seq runs one chunk at a time, layer by layer. Before the final layer it asks cgn_cmd for a logit bank of a lane,
-which gives a free bank of an idle lane first. The lane decodes the chunk while its trace unit traces back the
-previous chunk from the other bank. Lanes finish out of order, so completions pass through the reorder buffer. A
+cgn_seq runs the layers of a chunk in order and sets up the next chunk during the current chunk's last layers
+(section 4.3). Before the final layer it asks cgn_cmd for a logit bank of a lane, which gives a free bank of an idle
+lane first. The lane decodes the chunk while its trace unit traces back the previous chunk from the other bank. Lanes finish out of order, so completions pass through the reorder buffer. A
 completion is written after every result write of its chunk has its response and while the completion ring has room,
 one at a time and in ring order. The slot reference is released at the completion write's response.
 
@@ -118,8 +118,29 @@ reader returns zeros outside the chunk, which forms the halos at both edges.
 
 A DWPW layer is a depthwise convolution on cgn_vpu followed by a pointwise convolution on the array. The depthwise
 engine writes one half of a double-buffered depthwise region while the pointwise passes of the previous time block
-read the other half. The depthwise of the next layer starts while the current layer's last block still runs, because
-without this overlap each DWPW layer would leave the array idle for about 6,600 cycles.
+read the other half. The region has whole words per step for every channel count, so a layer of 16 channels has
+64-byte rows and one of 100 channels 128-byte rows, with zero pad bytes. The engine runs one command per time block
+and channel group, and the first pointwise pass of a channel group starts once that group's depthwise output has
+landed.
+
+The depthwise of the next DWPW layer starts while the current layer's last block still runs, because without this
+overlap each DWPW layer would leave the array idle for about 6,600 cycles. Channel group g of a block starts once the
+current layer's output group g has landed up to the end of the block plus the depthwise reach, (dw_kernel - 1) x
+dw_dilation - dw_pad steps, and once no pending pointwise pass reads the half it writes. This holds whatever the
+bases and row sizes of the two layers. At layer setup cgn_seq compares the new halves with the regions of the layer
+before. A half that meets one of that layer's halves waits for the last block that reads it. A half that meets that
+layer's input, output or residual region, or an input region that meets its halves, waits for the whole layer. All
+waits are counts of landed posts and depthwise commands, so no placement is refused and none gives a wrong result.
+The engine must execute its commands in order, because a command may write where an earlier one reads.
+
+A convolution layer's first window waits until every post of the layer before it has landed. A DWPW layer's passes
+wait only for their depthwise output, and its first post waits for the posts before it.
+
+cgn_seq takes the next chunk once it has set up every layer of the current chunk and the current chunk's first layer
+has read its input. The next chunk's layer setup, parameter loads and tile fetches then run during the current
+chunk's last layers, and the two parameter buffers are taken in turn across chunks. The first layer of a chunk reads
+only the chunk input, so its passes follow the previous chunk's last pass without a gap. Its first post waits until
+the previous chunk's posts have landed, and its final layer waits for the previous chunk's lane start.
 
 4.4 Post-processing
 -------------------
