@@ -1203,17 +1203,25 @@ module tb_cgn_seq;
     return r;
   endfunction
 
-  // The reference network with ping-pong regions and one depthwise region
-  function automatic int make_reference(int slot);
-    int base1, dw;
-    base1 = 5120 * 64;
-    dw    = 2 * base1;
+  // The reference network with ping-pong regions and one depthwise region.
+  // Variant 1 moves the depthwise region between two places and alternates
+  // the DWPW widths between 256 and 192 channels.
+  function automatic int make_reference(int slot, int variant);
+    int base1, dw, dw_other;
+    base1    = 5120 * 64;
+    dw       = 2 * base1;
+    dw_other = dw + 2 * int'(Cfg.AccDepth) * 256 + 3 * A;
     programs[slot][0] = conv_layer(1, 16, 5, 1, 2, 0, 0);
     programs[slot][1] = conv_layer(16, 64, 5, 1, 2, 0, base1);
     programs[slot][2] = conv_layer(64, 256, 15, 5, 7, base1, 0);
     for (int b = 0; b < 8; b++) begin
-      programs[slot][3+b] =
-          dwpw_layer(256, 256, 15, 1, 7, (b % 2) ? base1 : 0, (b % 2) ? 0 : base1, dw, 1'b1);
+      int cin, cout;
+      cin  = (variant == 1 && b % 2 == 1) ? 192 : 256;
+      cout = (variant == 1 && b % 2 == 0 && b != 7) ? 192 : 256;
+      programs[slot][3+b] = dwpw_layer(cin, cout, 15, 1, 7, (b % 2) ? base1 : 0,
+                                       (b % 2) ? 0 : base1,
+                                       (variant == 1 && b % 2 == 1) ? dw_other : dw,
+                                       cin == cout);
     end
     programs[slot][11] = conv_layer(256, 5, 1, 1, 0, base1, 0);
     return 12;
@@ -1313,7 +1321,8 @@ module tb_cgn_seq;
   // ---------------------------------------------------------------------------
   // Chunk source and lane starts
   // ---------------------------------------------------------------------------
-  // kind 0 is a random program, 1 a DWPW chain and 2 the reference network
+  // kind 0 is a random program, 1 a DWPW chain, 2 and 3 the reference network
+  // and its variant
   task automatic offer_chunk(int n, bit abort, int kind);
     cgn_ctx_t c;
     int       slot;
@@ -1321,9 +1330,9 @@ module tb_cgn_seq;
     int       samples;
 
     slot = n % NumSlots;
-    if (kind == 2) begin
+    if (kind >= 2) begin
       samples = 5120;
-      layers  = make_reference(slot);
+      layers  = make_reference(slot, kind - 2);
     end else if (kind == 1) begin
       do begin
         samples = (urange(0, 1) == 0) ? urange(1, 1300) : urange(1, 3000);
@@ -1530,21 +1539,32 @@ module tb_cgn_seq;
   endtask
 
   // Back-to-back reference chunks with the timed models
-  task automatic run_timed();
+  task automatic run_timed(int variant, string name);
     int     chunks;
     longint lead_min;
     longint dw_lead_max;
     longint blk_min;
     longint per_chunk;
     int     dw_pairs;
+    int     first;
+    longint idle_late;
     chunks          = 3;
+    first           = NumChunks + 10 * variant;
     timed           = 1'b1;
     array_free_at   = 0;
     last_pass_chunk = -1;
     chunk_gap_max   = 0;
     pw_wait_late    = 0;
+    first_pass_at.delete();
+    last_pass_of.delete();
+    first_prm_at.delete();
+    last_blk_start.delete();
+    layer_start_at.delete();
+    layer_idle.delete();
+    layer_end_at.delete();
+    dw_first_at.delete();
     for (int n = 0; n < chunks; n++) begin
-      offer_chunk(NumChunks + n, 1'b0, 2);
+      offer_chunk(first + n, 1'b0, 2 + variant);
     end
     drain("timed run");
     timed = 1'b0;
@@ -1553,7 +1573,7 @@ module tb_cgn_seq;
     lead_min = 64'h7FFF_FFFF_FFFF;
     for (int n = 1; n < chunks; n++) begin
       longint lead;
-      lead = last_pass_of[NumChunks+n-1] - first_prm_at[NumChunks+n];
+      lead = last_pass_of[first+n-1] - first_prm_at[first+n];
       if (lead < lead_min) lead_min = lead;
     end
 
@@ -1572,26 +1592,31 @@ module tb_cgn_seq;
         dw_pairs++;
       end
     end
-    per_chunk = first_pass_at[NumChunks+2] - first_pass_at[NumChunks+1];
+    per_chunk = first_pass_at[first+2] - first_pass_at[first+1];
+    idle_late = 0;
     foreach (layer_start_at[gl]) begin
-      if (lay_chunk[gl] == NumChunks + 1 && layer_end_at.exists(gl - 1)) begin
+      if (lay_chunk[gl] == first + 1 && lay_dwpw[gl] && gl > chunk_first_dwpw[first+1]) begin
+        idle_late += layer_idle[gl] + layer_start_at[gl] - layer_end_at[gl-1];
+      end
+      if (lay_chunk[gl] == first + 1 && layer_end_at.exists(gl - 1)) begin
         $display(
             "INFO timed layer %0d starts %0d cycles after the last pass of the layer before, array idle %0d cycles within it",
             gl, layer_start_at[gl] - layer_end_at[gl-1], layer_idle[gl]);
       end
     end
 
-    $display(
-        "TARGET seq_chunk_gap_cycles measured=%0d (last pass of a chunk to first pass of the next)",
-        chunk_gap_max);
-    $display("TARGET seq_next_chunk_param_lead measured=%0d limit=>0 %s", lead_min,
+    $display("TARGET seq_%s_chunk_gap_cycles measured=%0d (last pass of a chunk to the first of the next)",
+             name, chunk_gap_max);
+    $display("TARGET seq_%s_next_chunk_param_lead measured=%0d limit=>0 %s", name, lead_min,
              (lead_min > 0) ? "PASS" : "FAIL");
-    $display("TARGET seq_dw_start_in_last_block measured=%0d limit=<%0d %s (%0d layer pairs)",
-             dw_lead_max, blk_min, (dw_pairs > 0 && dw_lead_max < blk_min) ? "PASS" : "FAIL",
+    $display("TARGET seq_%s_dw_start_in_last_block measured=%0d limit=<%0d %s (%0d layer pairs)",
+             name, dw_lead_max, blk_min, (dw_pairs > 0 && dw_lead_max < blk_min) ? "PASS" : "FAIL",
              dw_pairs);
-    $display("TARGET seq_pw_wait_after_first_dwpw measured=%0d cycles over %0d chunks",
-             pw_wait_late, chunks);
-    $display("TARGET seq_model_cycles_per_chunk measured=%0d limit=236300 %s", per_chunk,
+    $display("TARGET seq_%s_array_idle_after_first_dwpw measured=%0d cycles per chunk", name,
+             idle_late);
+    $display("TARGET seq_%s_dw_wait_count_after_first_dwpw measured=%0d cycles over %0d chunks",
+             name, pw_wait_late, chunks);
+    $display("TARGET seq_%s_model_cycles_per_chunk measured=%0d limit=236300 %s", name, per_chunk,
              (per_chunk <= 236300) ? "PASS" : "FAIL");
     if (lead_min <= 0) fail("next chunk's parameters not loaded ahead of the last pass");
     if (dw_pairs == 0 || dw_lead_max >= blk_min) fail("depthwise did not start in the last block");
@@ -1643,7 +1668,8 @@ module tb_cgn_seq;
       offer_chunk(n, (n % 64) == 40, (n < NumChunks / 3) ? 1 : 0);
     end
     drain("random run");
-    run_timed();
+    run_timed(0, "reference");
+    run_timed(1, "moving_dw");
 
     $display(
         "checked %0d tiles, %0d windows, %0d passes, %0d posts, %0d depthwise, %0d depthwise waits",
