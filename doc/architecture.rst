@@ -133,8 +133,10 @@ layer's input, output or residual region, or an input region that meets its halv
 waits are counts of landed posts and depthwise commands, so no placement is refused and none gives a wrong result.
 The engine must execute its commands in order, because a command may write where an earlier one reads.
 
-A convolution layer's first window waits until every post of the layer before it has landed. A DWPW layer's passes
-wait only for their depthwise output, and its first post waits for the posts before it.
+A convolution layer that reads the previous layer's output in place starts once the output blocks that its first time
+block reaches have landed, and its later blocks wait for the whole previous layer. Any other convolution waits for
+the whole previous layer. A DWPW layer's passes wait only for their depthwise output. The first post of every layer
+waits until the posts before it have landed.
 
 cgn_seq takes the next chunk once it has set up every layer of the current chunk and the current chunk's first layer
 has read its input. The next chunk's layer setup, parameter loads and tile fetches then run during the current

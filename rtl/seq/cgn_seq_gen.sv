@@ -69,6 +69,7 @@ module cgn_seq_gen
   logic                               load;
   logic           [   CountWidth-1:0] count;
   logic                               group_first;
+  logic                               block_first;
   logic           [   DwCntWidth-1:0] dw_groups;
 
   logic                               tile_in_ready;
@@ -93,6 +94,7 @@ module cgn_seq_gen
   assign count       = (left_q < StepWidth'(lay_q.blk_len)) ? CountWidth'(left_q) : lay_q.blk_len;
 
   assign group_first = (jg_q == '0) && (og_q == '0);
+  assign block_first = group_first && (cg_q == '0);
   assign dw_groups   = DwCntWidth'(lay_q.cg_last) + 1'b1;
 
   // ---------------------------------------------------------------------------
@@ -199,10 +201,10 @@ module cgn_seq_gen
     win_entry.cmd.limit = last_blk ? lay_q.limit_last : lay_q.limit;
     win_entry.cmd.width = last_jg ? lay_q.width_last : lay_q.width_full;
     win_entry.input_gate = first_q && !lay_q.dwpw && lay_q.in_fixed;
-    win_entry.post_gate = first_q && !lay_q.dwpw && !lay_q.in_fixed;
+    win_entry.post_gate = block_first && !lay_q.dwpw && !lay_q.in_fixed;
     win_entry.dw_gate = lay_q.dwpw && group_first;
     win_entry.gate = win_entry.input_gate || win_entry.post_gate || win_entry.dw_gate;
-    win_entry.post_need = win_entry.post_gate ? lay_q.post_base : '0;
+    win_entry.post_need = (blk_q == '0) ? lay_q.first_need : lay_q.post_base;
     win_entry.dw_need = win_entry.dw_gate ? dw_cum_q + DwCntWidth'(cg_q) + 1'b1 : '0;
 
     pass_entry = '0;

@@ -105,6 +105,7 @@ package cgn_seq_pkg;
     logic                     in_fixed;
     logic [StepWidth-1:0]     in_blk;
     logic [PostIdxWidth-1:0]  post_base;
+    logic [PostIdxWidth-1:0]  first_need;
     logic [PostIdxWidth-1:0]  in_need;
     logic [PostIdxWidth-1:0]  half_need_even;
     logic [PostIdxWidth-1:0]  half_need_odd;

@@ -60,6 +60,9 @@ module cgn_seq_setup
     SuMulSixth,
     SuAlias,
     SuHalf,
+    SuDivReach,
+    SuReachBlocks,
+    SuReachPosts,
     SuPush
   } setup_state_e;
 
@@ -89,6 +92,8 @@ module cgn_seq_setup
   spad_addr_t                       prev_out_base_q;
   spad_addr_t                       prev_res_base_q;
   logic                             prev_residual_q;
+  logic         [   CountWidth-1:0] prev_blk_len_q;
+  logic         [    StepWidth-1:0] prev_n_blk_q;
 
   // Geometry working registers, the reserved bits of the record are dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -140,6 +145,13 @@ module cgn_seq_setup
   logic         [ PostIdxWidth-1:0] half_even_q;
   logic         [ PostIdxWidth-1:0] half_odd_q;
 
+  // Rows of the previous layer's output read by the first block
+  logic         [    SpanWidth-1:0] tap_reach_q;
+  logic         [    SpanWidth-1:0] reach_q;
+  logic         [    StepWidth-1:0] reach_blocks_q;
+  logic         [ PostIdxWidth-1:0] first_need_q;
+  logic                             chained;
+
   // Depthwise halves against the previous layer's readers
   logic                             alias_all_q;
   logic                             even_on_even_q;
@@ -187,6 +199,10 @@ module cgn_seq_setup
         && (b_base < a_base + a_size);
   endfunction
 
+  // A convolution may start on part of the previous layer's output only when
+  // it reads that output in place
+  assign chained = (layer_q != '0) && !dwpw_q && (rec_q.in_base == prev_out_base_q);
+
   // Regions for the alias checks
   assign even_base = RegionWidth'(rec_q.dw_base);
   assign half = RegionWidth'(half_bytes_q);
@@ -229,12 +245,16 @@ module cgn_seq_setup
         div_num = DivWidth'(rec_q.kernel) + DivWidth'(taps_per_group_q) - 1'b1;
         div_den = DivWidth'(taps_per_group_q);
       end
+      SuDivReach: begin
+        div_num = DivWidth'(reach_q);
+        div_den = (prev_blk_len_q == '0) ? DivWidth'(1) : DivWidth'(prev_blk_len_q);
+      end
       default: ;
     endcase
   end
 
   assign div_state = (state_q == SuDivOut) || (state_q == SuDivBlk) || (state_q == SuDivLen)
-      || (state_q == SuDivTaps) || (state_q == SuDivGroups);
+      || (state_q == SuDivTaps) || (state_q == SuDivGroups) || (state_q == SuDivReach);
   assign div_start = div_state && !div_run_q;
 
   cgn_seq_div #(
@@ -285,6 +305,8 @@ module cgn_seq_setup
       prev_out_base_q  <= '0;
       prev_res_base_q  <= '0;
       prev_residual_q  <= 1'b0;
+      prev_blk_len_q   <= '0;
+      prev_n_blk_q     <= '0;
     end else begin
       if (div_start) begin
         div_run_q <= 1'b1;
@@ -304,13 +326,13 @@ module cgn_seq_setup
             t_in_q        <= StepWidth'(samples_i);
           end
         end
-        SuFetch:     state_q <= SuWait;
+        SuFetch:       state_q <= SuWait;
         SuWait: begin
           if (prog_rsp_valid_i) begin
             state_q <= SuGeom;
           end
         end
-        SuGeom:      state_q <= SuDivOut;
+        SuGeom:        state_q <= SuDivOut;
         SuDivOut: begin
           if (div_done) begin
             state_q <= SuDivBlk;
@@ -336,14 +358,21 @@ module cgn_seq_setup
             state_q <= SuMulFirst;
           end
         end
-        SuMulFirst:  state_q <= SuMulSecond;
-        SuMulSecond: state_q <= SuMulThird;
-        SuMulThird:  state_q <= SuMulFourth;
-        SuMulFourth: state_q <= SuMulFifth;
-        SuMulFifth:  state_q <= SuMulSixth;
-        SuMulSixth:  state_q <= SuAlias;
-        SuAlias:     state_q <= SuHalf;
-        SuHalf:      state_q <= SuPush;
+        SuMulFirst:    state_q <= SuMulSecond;
+        SuMulSecond:   state_q <= SuMulThird;
+        SuMulThird:    state_q <= SuMulFourth;
+        SuMulFourth:   state_q <= SuMulFifth;
+        SuMulFifth:    state_q <= SuMulSixth;
+        SuMulSixth:    state_q <= SuAlias;
+        SuAlias:       state_q <= SuHalf;
+        SuHalf:        state_q <= SuDivReach;
+        SuDivReach: begin
+          if (div_done) begin
+            state_q <= SuReachBlocks;
+          end
+        end
+        SuReachBlocks: state_q <= SuReachPosts;
+        SuReachPosts:  state_q <= SuPush;
         SuPush: begin
           if (lay_fire) begin
             lay_sent_q <= 1'b1;
@@ -370,13 +399,15 @@ module cgn_seq_setup
             prev_out_base_q  <= rec_q.out_base;
             prev_res_base_q  <= rec_q.res_base;
             prev_residual_q  <= rec_q.residual;
+            prev_blk_len_q   <= blk_len_q;
+            prev_n_blk_q     <= n_blk_q;
             t_in_q           <= t_out_q;
             layer_q          <= layer_q + 1'b1;
             seq_q            <= seq_q + 1'b1;
             state_q          <= last_layer ? SuIdle : SuFetch;
           end
         end
-        default:     state_q <= SuIdle;
+        default:       state_q <= SuIdle;
       endcase
     end
   end
@@ -440,6 +471,7 @@ module cgn_seq_setup
         half_bytes_q <= SpadAddrWidth'(ProdWidth'(Cfg.AccDepth) * ProdWidth'(row_bytes_q));
         layer_posts_q <= PostIdxWidth'(ProdWidth'(n_blk_q) * ProdWidth'(n_og_q));
         halo_span_q <= 8'(rec_q.dw_kernel - 1'b1) * 8'(rec_q.dw_dilation);
+        tap_reach_q <= SpanWidth'(rec_q.kernel - 1'b1) * SpanWidth'(rec_q.dilation);
       end
       SuMulSecond: begin
         tap_stride_q <= offset_t'(OffsetWidth'(tap_span_q) * OffsetWidth'(row_bytes_q));
@@ -447,9 +479,13 @@ module cgn_seq_setup
         taps_last_q  <= TapWidth'(rec_q.kernel) - taps_before_last_q;
         last_count_q <= t_out_q - last_t0_q;
         odd_base_q   <= RegionWidth'(rec_q.dw_base) + RegionWidth'(half_bytes_q);
+        reach_q      <= blk_span_q - SpanWidth'(rec_q.stride) + tap_reach_q - SpanWidth'(rec_q.pad);
         halo_q       <= (halo_span_q > rec_q.dw_pad) ? halo_span_q - rec_q.dw_pad : '0;
       end
       SuMulThird: begin
+        if (reach_q >= SpanWidth'(t_in_q)) begin
+          reach_q <= SpanWidth'(t_in_q) - 1'b1;
+        end
         width_last_q <= packed_q ? WinWidthWidth'(ProdWidth'(taps_last_q) * ProdWidth'(rec_q.cin))
                                  : WinWidthWidth'(A);
         limit_tail_q <= SpadAddrWidth'(ProdWidth'(last_count_q) * ProdWidth'(row_bytes_q));
@@ -493,6 +529,16 @@ module cgn_seq_setup
             odd_base_q, half, prev_odd_base_q, prev_half_q
         );
         alias_all_q <= alias_in || alias_out || alias_res || alias_read;
+      end
+      // The first block of a convolution reads the previous layer's output up
+      // to row reach, so it waits for the posts of the blocks up to that row
+      SuDivReach: begin
+        reach_blocks_q <= (StepWidth'(div_quot) < prev_n_blk_q) ? StepWidth'(div_quot) + 1'b1
+                                                                 : prev_n_blk_q;
+      end
+      SuReachPosts: begin
+        first_need_q <= chained ? prev_post_base_q
+            + PostIdxWidth'(ProdWidth'(reach_blocks_q) * ProdWidth'(n_cg_q)) : post_cum_q;
       end
       // A half waits for the last previous block that reads it, or for the
       // whole previous layer when the regions alias in any other way
@@ -585,6 +631,7 @@ module cgn_seq_setup
     lay_o.in_fixed       = (layer_q == '0);
     lay_o.in_blk         = in_blk_q;
     lay_o.post_base      = post_cum_q;
+    lay_o.first_need     = first_need_q;
     lay_o.in_need        = in_need_q;
     lay_o.half_need_even = half_even_q;
     lay_o.half_need_odd  = half_odd_q;

@@ -40,6 +40,10 @@ module tb_cgn_seq;
     int lidx;
     int chunk;
     int dw_need;
+    bit conv;
+    bit chained;
+    int row_lo;
+    int row_hi;
   } exp_win_t;
 
   typedef struct {
@@ -459,13 +463,18 @@ module tb_cgn_seq;
             t.beats = A * A / 32;
             t.ctx   = int'(c.ctx);
             exp_tile.push_back(t);
-            w.base    = base;
-            w.count   = cnt;
-            w.first   = (b == 0) && (og == 0) && (rg == 0) && (r.op != OpDwpw);
-            w.layer   = gl;
-            w.lidx   = l;
-            w.chunk   = number;
+            w.base = base;
+            w.count = cnt;
+            w.first = (b == 0) && (og == 0) && (rg == 0) && (r.op != OpDwpw);
+            w.layer = gl;
+            w.lidx = l;
+            w.chunk = number;
             w.dw_need = (r.op == OpDwpw && og == 0) ? dw_total - n_cg + rg + 1 : 0;
+            w.conv = (r.op != OpDwpw) && (l > 0);
+            w.chained = (l > 0) && (r.in_base == programs[c.slot][l-1].out_base);
+            w.row_lo = (t0 * s - pad < 0) ? 0 : t0 * s - pad;
+            w.row_hi  = ((t0 + cnt - 1) * s + (k - 1) * d - pad > t_in - 1) ? t_in - 1
+                      : (t0 + cnt - 1) * s + (k - 1) * d - pad;
             if (r.op == OpDwpw) begin
               w.base  = half;
               w.start = (cin >= A) ? rg * A : 0;
@@ -924,18 +933,32 @@ module tb_cgn_seq;
                  e.layer
                  ));
           end
-          // A chunk's first layer reads only the chunk input
+          // A chunk's first layer reads only the chunk input. A later
+          // convolution reads the rows of the previous layer's output that its
+          // block reaches, all of that layer when it reads another region.
           if (e.first && e.lidx == 0) begin
             if (last_empty_cycle <= accepted_at[e.chunk]) begin
               fail("first window started before the chunk input landed");
             end
-          end else if (e.first) begin
-            if (layers_done != e.layer) begin
-              fail($sformatf("layer %0d window started with %0d layers done", e.layer, layers_done
-                   ));
+          end else if (e.conv && e.chained) begin
+            for (
+                int b = e.row_lo / lay_blen[e.layer-1]; b <= e.row_hi / lay_blen[e.layer-1]; b++
+            ) begin
+              for (int og = 0; og < lay_nog[e.layer-1]; og++) begin
+                int key;
+                key = (e.layer - 1) * 100000 + b * 100 + og;
+                if (!post_done_at.exists(key) || post_done_at[key] >= last_empty_cycle) begin
+                  fail($sformatf(
+                       "layer %0d window read block %0d of the layer before before it landed",
+                       e.layer,
+                       b
+                       ));
+                end
+              end
             end
-            if (last_empty_cycle <= last_post_done_cycle) begin
-              fail("layer window started before the writes landed");
+          end else if (e.conv && e.first) begin
+            if (layers_done < e.layer || last_empty_cycle <= last_post_done_cycle) begin
+              fail($sformatf("layer %0d window started before the layer before landed", e.layer));
             end
           end
           if (e.dw_need > 0) begin
@@ -1208,22 +1231,29 @@ module tb_cgn_seq;
   // the DWPW widths between 256 and 192 channels.
   function automatic int make_reference(int slot, int variant);
     int base1, dw, dw_other;
-    base1    = 5120 * 64;
-    dw       = 2 * base1;
-    dw_other = dw + 2 * int'(Cfg.AccDepth) * 256 + 3 * A;
+    base1             = 5120 * 64;
+    dw                = 2 * base1;
+    dw_other          = dw + 2 * int'(Cfg.AccDepth) * 256 + 3 * A;
     programs[slot][0] = conv_layer(1, 16, 5, 1, 2, 0, 0);
     programs[slot][1] = conv_layer(16, 64, 5, 1, 2, 0, base1);
     programs[slot][2] = conv_layer(64, 256, 15, 5, 7, base1, 0);
     for (int b = 0; b < 8; b++) begin
       int cin, cout;
-      cin  = (variant == 1 && b % 2 == 1) ? 192 : 256;
+      cin = (variant == 1 && b % 2 == 1) ? 192 : 256;
       cout = (variant == 1 && b % 2 == 0 && b != 7) ? 192 : 256;
-      programs[slot][3+b] = dwpw_layer(cin, cout, 15, 1, 7, (b % 2) ? base1 : 0,
-                                       (b % 2) ? 0 : base1,
-                                       (variant == 1 && b % 2 == 1) ? dw_other : dw,
-                                       cin == cout);
+      programs[slot][3+b] = dwpw_layer(
+          cin,
+          cout,
+          15,
+          1,
+          7,
+          (b % 2) ? base1 : 0,
+          (b % 2) ? 0 : base1,
+          (variant == 1 && b % 2 == 1) ? dw_other : dw,
+          cin == cout
+      );
     end
-    programs[slot][11] = conv_layer(256, 5, 1, 1, 0, base1, 0);
+    programs[slot][11] = conv_layer(256, 5, 1, 1, 0, 0, 0);
     return 12;
   endfunction
 
@@ -1605,8 +1635,9 @@ module tb_cgn_seq;
       end
     end
 
-    $display("TARGET seq_%s_chunk_gap_cycles measured=%0d (last pass of a chunk to the first of the next)",
-             name, chunk_gap_max);
+    $display(
+        "TARGET seq_%s_chunk_gap_cycles measured=%0d (last pass of a chunk to the first of the next)",
+        name, chunk_gap_max);
     $display("TARGET seq_%s_next_chunk_param_lead measured=%0d limit=>0 %s", name, lead_min,
              (lead_min > 0) ? "PASS" : "FAIL");
     $display("TARGET seq_%s_dw_start_in_last_block measured=%0d limit=<%0d %s (%0d layer pairs)",
