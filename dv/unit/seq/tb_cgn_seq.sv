@@ -287,6 +287,9 @@ module tb_cgn_seq;
   int         lay_halo             [int];
   longint     last_empty_cycle;
   longint     hold_empty_until;
+  longint     dws_aliased;
+  int         dwpw_narrow;
+  int         dwpw_partial;
 
   // Timed measurements
   int         last_pass_chunk;
@@ -386,6 +389,8 @@ module tb_cgn_seq;
       r  = programs[c.slot][l];
       gl = layer_base + l;
       if (r.op == OpDwpw && ch.first_dwpw < 0) ch.first_dwpw = gl;
+      if (r.op == OpDwpw && int'(r.cin) < A) dwpw_narrow++;
+      if (r.op == OpDwpw && int'(r.cin) > A && int'(r.cin) % A != 0) dwpw_partial++;
       s     = int'(r.stride);
       k     = int'(r.kernel);
       d     = int'(r.dilation);
@@ -581,15 +586,19 @@ module tb_cgn_seq;
 
   // Every earlier pointwise block that read bytes this command writes must be done
   function automatic void check_dw_half(exp_dw_t e);
+    bit aliased;
     int lo, hi;
     lo = e.out_base;
     hi = e.out_base + e.count * lay_rb[e.layer];
+    aliased = 1'b0;
     foreach (half_readers[i]) begin
       reader_t r;
       r = half_readers[i];
       if (r.base < hi && lo < r.base + r.size
           && (r.layer < e.layer || (r.layer == e.layer && r.blk < e.blk))) begin
         int done;
+        if (r.layer < e.layer && (r.base != lo || lay_rb[r.layer] != lay_rb[e.layer]))
+          aliased = 1'b1;
         done = blk_posts_done.exists(r.layer * 1000 + r.blk) ? blk_posts_done[r.layer*1000+r.blk] :
             0;
         if (done < lay_nog[r.layer]) begin
@@ -608,6 +617,7 @@ module tb_cgn_seq;
       bit      pending;
       a = layer_access[i];
       if (a.layer < e.layer && a.base < hi && lo < a.base + a.size) begin
+        aliased = 1'b1;
         if (a.group < 0) begin
           pending = !blk_posts_done.exists(a.layer * 1000 + a.blk) ||
               blk_posts_done[a.layer*1000+a.blk] < lay_nog[a.layer];
@@ -625,6 +635,7 @@ module tb_cgn_seq;
         end
       end
     end
+    if (aliased) dws_aliased++;
   endfunction
 
   always @(posedge clk) begin
@@ -1153,6 +1164,9 @@ module tb_cgn_seq;
   initial begin
     dws_total      = 0;
     dws_early      = 0;
+    dws_aliased    = 0;
+    dwpw_narrow    = 0;
+    dwpw_partial   = 0;
     dw_wait_cycles = 0;
     perf_checks    = 0;
   end
@@ -1708,6 +1722,9 @@ module tb_cgn_seq;
     $display(
         "%0d chunks reset in flight, %0d perf class checks, %0d depthwise before the previous layer ended",
         resets_done, perf_checks, dws_early);
+    $display(
+        "%0d depthwise commands placed against an aliasing earlier region, %0d narrow and %0d partial-word DWPW layers",
+        dws_aliased, dwpw_narrow, dwpw_partial);
     // Errors outside a checked chunk still fail the run
     if (errors > 0 && chunks_failed == 0) chunks_failed = 1;
     $display("%0d passed, %0d failed", chunks_passed, chunks_failed);
