@@ -48,6 +48,7 @@ module cgn_seq_dwgen
   logic                              load;
   cgn_seq_dw_t                       entry;
 
+  // Loop ends
   assign last_cg      = (cg_q == lay_q.cg_last);
   assign last_blk     = (blk_q == lay_q.blk_last);
   assign advance      = (state_q == DwRun) && in_ready;
