@@ -1017,7 +1017,7 @@ module tb_cgn_seq;
         end else begin
           exp_post_t e;
           e = exp_post.pop_front();
-          if (int'(post.count) != e.count || int'(post.t0) != e.t0 || int'(post.group) != (e.group % 8)
+          if (int'(post.count) != e.count || int'(post.t0) != e.t0 || int'(post.group) != (e.group % 16)
               || int'(post.out_base) != e.out_base || int'(post.res_base) != e.res_base
               || int'(post.cout) != e.cout || post.act != e.act || post.residual != e.residual
               || post.final_layer != e.final_layer || post.layer_end != e.layer_end
@@ -1110,7 +1110,7 @@ module tb_cgn_seq;
               || int'(dw.channels) != e.channels || int'(dw.kernel) != e.kernel
               || int'(dw.dilation) != e.dilation || int'(dw.pad) != e.pad
               || int'(dw.t_len) != e.t_len || int'(dw.t0) != e.t0 || int'(dw.count) != e.count
-              || int'(dw.group) != e.group % 8 || int'(dw.pbuf) != (e.layer % 2)
+              || int'(dw.group) != e.group % 16 || int'(dw.pbuf) != (e.layer % 2)
               || int'(dw.ctx) != e.ctx) begin
             fail($sformatf(
                  "dw in %0d out %0d ch %0d k %0d d %0d pad %0d len %0d t0 %0d count %0d group %0d, expected %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
@@ -1661,8 +1661,13 @@ module tb_cgn_seq;
              idle_late);
     $display("TARGET seq_%s_dw_wait_count_after_first_dwpw measured=%0d cycles over %0d chunks",
              name, pw_wait_late, chunks);
-    $display("TARGET seq_%s_model_cycles_per_chunk measured=%0d limit=236300 %s", name, per_chunk,
-             (per_chunk <= 236300) ? "PASS" : "FAIL");
+    // The real-time budget is stated for the default array size
+    if (A == 64) begin
+      $display("TARGET seq_%s_model_cycles_per_chunk measured=%0d limit=236300 %s", name,
+               per_chunk, (per_chunk <= 236300) ? "PASS" : "FAIL");
+    end else begin
+      $display("INFO %s model cycles per chunk %0d at array size %0d", name, per_chunk, A);
+    end
     if (lead_min <= 0) fail("next chunk's parameters not loaded ahead of the last pass");
     if (dw_pairs == 0 || dw_lead_max >= blk_min) fail("depthwise did not start in the last block");
   endtask
