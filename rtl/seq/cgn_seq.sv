@@ -111,6 +111,9 @@ module cgn_seq
   logic                                dw_gate_q;
   logic                                dw_release;
   logic                                dw_hazard_clear;
+  logic                                dw_params;
+  logic                                dw_inputs;
+  logic                                dw_pending;
   logic                                gen_dw_valid;
   cgn_seq_dw_t                         gen_dw;
   logic                                dw_lay_valid;
@@ -142,6 +145,7 @@ module cgn_seq
   cgn_seq_post_t                       gen_post;
   logic                                post_release;
   logic                                post_gate_q;
+  logic                                post_params;
   logic                                post_fire;
 
   // Post completion tracking
@@ -278,10 +282,10 @@ module cgn_seq
   // ---------------------------------------------------------------------------
   // Window release
   // ---------------------------------------------------------------------------
-  // The first window of a convolution layer waits until every post of the
-  // layers before it has landed, and the first window of each channel group of
-  // a pointwise block until that group's depthwise output has. The needs only
-  // grow, so a released command stays valid.
+  // The first window of a convolution block waits until the posts it reads
+  // have landed (the chunk input in layer 0), and the first window of each
+  // channel group of a pointwise block until that group's depthwise output
+  // has. The needs only grow, so a released command stays valid.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_gate_q <= 1'b0;
@@ -316,10 +320,9 @@ module cgn_seq
     end
   end
 
-  assign post_release = seq_reached(
-      params_done_q, gen_post.seq + 1'b1
-  ) && (!gen_post.gate || post_gate_q) && (!gen_post.cmd.final_layer || gnt_valid_q) &&
-      track_in_ready;
+  assign post_params = seq_reached(params_done_q, gen_post.seq + 1'b1);
+  assign post_release = post_params && (!gen_post.gate || post_gate_q)
+      && (!gen_post.cmd.final_layer || gnt_valid_q) && track_in_ready;
   assign post_valid_o = gen_post_valid && post_release;
   assign post_fire = post_valid_o && post_ready_i;
 
@@ -357,11 +360,9 @@ module cgn_seq
   // ---------------------------------------------------------------------------
   // A depthwise command waits for its parameters and for the posts it depends
   // on to land. Both only grow, so a released command stays valid.
-  assign dw_hazard_clear = seq_reached(
-      params_done_q, gen_dw.seq + 1'b1
-  ) && post_reached(
-      landed_q, gen_dw.need
-  ) && (!gen_dw.input_gate || input_landed_q);
+  assign dw_params = seq_reached(params_done_q, gen_dw.seq + 1'b1);
+  assign dw_inputs = post_reached(landed_q, gen_dw.need) && (!gen_dw.input_gate || input_landed_q);
+  assign dw_hazard_clear = dw_params && dw_inputs;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,9 +525,8 @@ module cgn_seq
   end
 
   assign perf_class_o = mxu_idle_i ? PerfOther : perf_class_q;
-  assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate && !dw_reached(
-      dws_done_q, gen_win.dw_need
-  );
+  assign dw_pending = !dw_reached(dws_done_q, gen_win.dw_need);
+  assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate && dw_pending;
   assign idle_o = !setup_busy && !first_busy_q && (tail_state_q == TailIdle);
 
   // ---------------------------------------------------------------------------
