@@ -530,16 +530,6 @@ module cgn_seq_setup
         );
         alias_all_q <= alias_in || alias_out || alias_res || alias_read;
       end
-      // The first block of a convolution reads the previous layer's output up
-      // to row reach, so it waits for the posts of the blocks up to that row
-      SuDivReach: begin
-        reach_blocks_q <= (StepWidth'(div_quot) < prev_n_blk_q) ? StepWidth'(div_quot) + 1'b1
-                                                                 : prev_n_blk_q;
-      end
-      SuReachPosts: begin
-        first_need_q <= chained ? prev_post_base_q
-            + PostIdxWidth'(ProdWidth'(reach_blocks_q) * ProdWidth'(n_cg_q)) : post_cum_q;
-      end
       // A half waits for the last previous block that reads it, or for the
       // whole previous layer when the regions alias in any other way
       SuHalf: begin
@@ -568,6 +558,16 @@ module cgn_seq_setup
             half_odd_q <= in_need_q;
           end
         end
+      end
+      // The first block of a convolution reads the previous layer's output up
+      // to row reach, so it waits for the posts of the blocks up to that row
+      SuDivReach: begin
+        reach_blocks_q <= (StepWidth'(div_quot) < prev_n_blk_q) ? StepWidth'(div_quot) + 1'b1
+                                                                 : prev_n_blk_q;
+      end
+      SuReachPosts: begin
+        first_need_q <= chained ? prev_post_base_q
+            + PostIdxWidth'(ProdWidth'(reach_blocks_q) * ProdWidth'(n_cg_q)) : post_cum_q;
       end
       default: ;
     endcase
