@@ -287,6 +287,7 @@ module tb_cgn_seq;
   int         lay_halo             [int];
   longint     last_empty_cycle;
   longint     hold_empty_until;
+  int         chunks_overlapped;
   longint     dws_aliased;
   int         dwpw_narrow;
   int         dwpw_partial;
@@ -543,6 +544,7 @@ module tb_cgn_seq;
     ch.last_layer  = layer_base + layers - 1;
     ch.accepted    = cycle;
     ch.consumed    = 1'b0;
+    if (inflight.size() > 0) chunks_overlapped++;
     inflight.push_back(ch);
     accepted_at[number]   = cycle;
     consumed_flag[number] = 1'b0;
@@ -1673,34 +1675,35 @@ module tb_cgn_seq;
   endtask
 
   initial begin
-    errors           = 0;
-    last_empty_cycle = 0;
-    hold_empty_until = 0;
-    chunks_passed    = 0;
-    chunks_failed    = 0;
-    resets_done      = 0;
-    cycle            = 0;
-    last_progress    = 0;
-    wr_busy          = 0;
-    layers_done      = 0;
-    params_done      = 0;
-    layer_base       = 0;
-    timed            = 1'b0;
-    array_free_at    = 0;
-    last_pass_chunk  = -1;
-    in_valid         = 1'b0;
-    in_chunk         = '0;
-    ready_pct_wgt    = 50;
-    ready_pct_prm    = 50;
-    ready_pct_win    = 50;
-    ready_pct_pass   = 50;
-    ready_pct_post   = 50;
-    ready_pct_param  = 50;
-    ready_pct_lane   = 50;
-    ready_pct_dw     = 50;
-    ready_pct_empty  = 90;
-    dws_done         = 0;
-    chunk_errors     = 0;
+    errors            = 0;
+    last_empty_cycle  = 0;
+    hold_empty_until  = 0;
+    chunks_overlapped = 0;
+    chunks_passed     = 0;
+    chunks_failed     = 0;
+    resets_done       = 0;
+    cycle             = 0;
+    last_progress     = 0;
+    wr_busy           = 0;
+    layers_done       = 0;
+    params_done       = 0;
+    layer_base        = 0;
+    timed             = 1'b0;
+    array_free_at     = 0;
+    last_pass_chunk   = -1;
+    in_valid          = 1'b0;
+    in_chunk          = '0;
+    ready_pct_wgt     = 50;
+    ready_pct_prm     = 50;
+    ready_pct_win     = 50;
+    ready_pct_pass    = 50;
+    ready_pct_post    = 50;
+    ready_pct_param   = 50;
+    ready_pct_lane    = 50;
+    ready_pct_dw      = 50;
+    ready_pct_empty   = 90;
+    dws_done          = 0;
+    chunk_errors      = 0;
     for (int s = 0; s < NumSlots; s++) begin
       slot_info[s] = '0;
       for (int l = 0; l < 32; l++) begin
@@ -1730,6 +1733,7 @@ module tb_cgn_seq;
     $display(
         "%0d depthwise commands placed against an aliasing earlier region, %0d narrow and %0d partial-word DWPW layers",
         dws_aliased, dwpw_narrow, dwpw_partial);
+    $display("%0d chunks accepted while the chunk before was still running", chunks_overlapped);
     // Errors outside a checked chunk still fail the run
     if (errors > 0 && chunks_failed == 0) chunks_failed = 1;
     $display("%0d passed, %0d failed", chunks_passed, chunks_failed);
