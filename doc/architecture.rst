@@ -141,7 +141,7 @@ waits until the posts before it have landed.
 cgn_seq takes the next chunk once it has set up every layer of the current chunk and the current chunk's first layer
 has read its input. The next chunk's layer setup, parameter loads and tile fetches then run during the current
 chunk's last layers, and the two parameter buffers are taken in turn across chunks. The first layer of a chunk reads
-only the chunk input, so its passes follow the previous chunk's last pass without a gap. Its first post waits until
+only the chunk input, so its passes can follow the previous chunk's last pass directly. Its first post waits until
 the previous chunk's posts have landed, and its final layer waits for the previous chunk's lane start.
 
 4.4 Post-processing
