@@ -31,7 +31,7 @@ TOP_SEEDED ?= random slot_churn
 TOP_SEEDS  ?= 1 2 3
 
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
-KNOWN_FAIL ?= small_ring_regs small_cmd_refused
+KNOWN_FAIL ?= small_cmd_refused
 
 .PHONY: all lint elab test unit top numpy selftest binaries formal mutants clean \
         $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))

@@ -713,6 +713,12 @@ task automatic test_reg_race();
   host.wr(RegEventEn, 0);
   set_shadow(8, 1);
 
+  // Side effects of the write are seen by the read beside it.
+  race_ring_reset(RegSqSize, RegSqTail, "SQ_TAIL");
+  race_ring_reset(RegSqSize, RegSqHead, "SQ_HEAD");
+  race_ring_reset(RegCqSize, RegCqTail, "CQ_TAIL");
+  race_halt_clear();
+
   // Reset during chunk traffic and a LOAD, then a write in the first cycle after it
   submit(make_desc(0, max_samples(0), 0), chunk);
   submit(make_desc(0, max_samples(0), 0), chunk);
@@ -746,6 +752,67 @@ task automatic test_reg_race();
   submit(make_desc(0, 300, 0), chunk);
   drain();
   final_checks();
+endtask
+
+// Runs chunks so the ring indices are not zero, then rewrites a ring size at a clean point.
+task automatic race_ring_reset(int unsigned size_reg, int unsigned read_reg, string name);
+  cgn_tb_lite_op write_op;
+  cgn_tb_lite_op read_op;
+  logic   [31:0] data;
+  for (int i = 0; i < 3; i++) submit_simple(make_desc(0, $urandom_range(200, 1), 0));
+  drain();
+  host.enable(0);
+  wait_idle();
+  host.rd(read_reg, data);
+  tb_check(data[15:0] != 0, $sformatf("%s reads zero before the size write", name));
+  lite.write_with_read(size_reg, (size_reg == RegSqSize) ? host.sq_size : host.cq_size, read_reg,
+                       write_op, read_op);
+  tb_check(write_op.resp == AxiRespOkay, $sformatf("size write at a clean point answered %0d",
+                                                   write_op.resp));
+  if (read_op.aw_cycle == write_op.aw_cycle && read_op.aw_cycle == write_op.w_cycle) begin
+    tb_check(read_op.rdata[15:0] == 0, $sformatf(
+             "%s read beside a write of its ring size returned %0d", name, read_op.rdata[15:0]));
+  end else begin
+    tb_fail($sformatf("size write and %s read did not arrive in one cycle", name));
+  end
+  if (size_reg == RegSqSize) begin
+    host.sq_tail      = 0;
+    host.sq_head_seen = 0;
+  end else begin
+    for (int unsigned i = 0; i < host.cq_size; i++) cgn_dram_write_beat(host.cq_base + 32 * i, '0, '1);
+    host.cq_head  = 0;
+    host.cq_phase = 1;
+  end
+  host.enable(1);
+endtask
+
+// A halt after a failed completion write, then the ENABLE write that clears it beside a STATUS read
+task automatic race_halt_clear();
+  cgn_tb_lite_op   write_op;
+  cgn_tb_lite_op   read_op;
+  cgn_tb_chunk     chunk;
+  logic     [31:0] data;
+  longint unsigned limit;
+  int unsigned     count;
+  dram.add_error(host.cq_base + 64'(32 * host.cq_head), 32, 0, 1, AxiRespSlverr);
+  submit(make_desc(0, 64, 0), chunk);
+  limit = vif.cycle + 200000;
+  do begin
+    host.wait_cycles(64);
+    host.rd(RegStatus, data);
+  end while (!data[1] && vif.cycle < limit);
+  tb_check(data[1], "STATUS.HALTED not set after a failed completion write");
+  dram.clear_errors();
+  host.enable(0);
+  lite.write_with_read(RegCtrl, 1, RegStatus, write_op, read_op);
+  if (read_op.aw_cycle == write_op.aw_cycle && read_op.aw_cycle == write_op.w_cycle) begin
+    tb_check(!read_op.rdata[1], "STATUS read beside the ENABLE write shows HALTED");
+  end else begin
+    tb_fail("ENABLE write and STATUS read did not arrive in one cycle");
+  end
+  drain();
+  host.wr(RegEvents, 32'h3F);
+  poll(count);
 endtask
 
 // -----------------------------------------------------------------------------
