@@ -62,9 +62,11 @@ Test              Build            Scope
 ``random``        small            Random descriptors, ring sizes, register writes and DRAM behaviour
 ``slot_churn``    small            Random slot commands on four slots while random descriptors stream on all of
                                    them, failing images, commands in the cycle of a dispatch
-``reg_race``      small            Register read and write in one cycle, reset during traffic and a LOAD, a write
+``reg_race``      small            Register read and write in one cycle, including the write's effect on SQ_HEAD,
+                                   SQ_TAIL, CQ_TAIL and STATUS.HALTED, reset during traffic and a LOAD, a write
                                    in the first cycle after reset
-``ring_regs``     small            Ring register writes while enabled and while disabled but not idle
+``ring_regs``     small            Ring register writes while enabled and while disabled but not idle, refused
+                                   with no effect on registers or DRAM, then accepted at a clean point
 ``cmd_refused``   small            CMD_REFUSED and SLOT_REFUSED after RANGE, BUSY and REFUSED results
 ``slot_swap``     default          Load and verify of one slot while another runs, activation latency
 ``perf``          default          Array utilization on the reference network
