@@ -14,6 +14,7 @@ typedef struct {
 
 slot_cmd_rec_t   slot_cmd_log   [$];
 longint unsigned acquire_cycle  [logic [31:0]];
+int unsigned     dispatch_slot  [logic [31:0]];
 int unsigned     weight_reads   [logic [31:0]];
 int unsigned     param_reads    [logic [31:0]];
 int unsigned     cmd_dispatch_hits;
@@ -22,6 +23,7 @@ int unsigned     load_run_hits;
 function automatic void slot_logs_clear();
   slot_cmd_log.delete();
   acquire_cycle.delete();
+  dispatch_slot.delete();
   weight_reads.delete();
   param_reads.delete();
 endfunction

@@ -61,6 +61,7 @@ module cgn_tb_slot_mon
                         chunk.tag, chunk.slot));
     end
     acquire_cycle[chunk.tag] = acq.cycle;
+    dispatch_slot[chunk.tag] = 32'(chunk.slot);
   endfunction
 
   // Every read of a chunk lies in the weight image its slot had at dispatch.

@@ -38,7 +38,7 @@ task automatic test_random();
   int unsigned      batches = 3;
   void'($value$plusargs("chunks=%d", chunks));
 
-  if (!dram_knobs.randomize() || !rings.randomize()) tb_fail("randomize of the DRAM or ring knobs");
+  if (dram_knobs.randomize() == 0 || rings.randomize() == 0) tb_fail("randomize of the DRAM or ring knobs");
   dram_knobs.apply(dram);
   lite.max_delay = $urandom_range(6, 0);
   start(rings.sq_entries, rings.cq_entries);
@@ -63,7 +63,7 @@ task automatic test_random();
     end
     for (int unsigned i = 0; i < chunks / batches; i++) begin
       cgn_desc_t desc;
-      if (!pick.randomize()) tb_fail("randomize of a descriptor");
+      if (pick.randomize() == 0) tb_fail("randomize of a descriptor");
       desc = make_desc(pick.slot, pick.samples, 32'(pick.pattern));
       pick.apply(desc);
       descs.push_back(desc);
@@ -77,7 +77,7 @@ endtask
 task automatic random_regs(cgn_tb_rand_regs regs);
   int unsigned new_beam  = beam;
   int unsigned new_floor = mad_floor;
-  if (!regs.randomize()) tb_fail("randomize of the register writes");
+  if (regs.randomize() == 0) tb_fail("randomize of the register writes");
   host.wr(RegBeamWidth, 32'(regs.beam), regs.beam_ok() ? AxiRespOkay : AxiRespSlverr);
   host.wr(RegMadFloor, 32'(regs.mad_floor), regs.floor_ok() ? AxiRespOkay : AxiRespSlverr);
   foreach (regs.offsets[i]) host.wr(regs.offsets[i], regs.values[i]);
@@ -407,6 +407,8 @@ function void churn_expect(cgn_tb_chunk chunk, cgn_cpl_t cpl);
   if (fails_first_check(desc) || slot >= cfg.NumSlots) return;
   if (acquire_cycle.exists(desc.tag)) begin
     longint unsigned cycle = acquire_cycle[desc.tag];
+    tb_check(dispatch_slot[desc.tag] == slot, $sformatf(
+             "chunk %h of slot %0d dispatched on slot %0d", desc.tag, slot, dispatch_slot[desc.tag]));
     tb_check(valid_at(slot, cycle), $sformatf(
              "chunk %h took a reference on slot %0d at cycle %0d, outside a VALID period", desc.tag,
              slot, cycle));
@@ -469,7 +471,7 @@ task automatic churn_stream(int unsigned count, int unsigned max_gap);
   for (int unsigned i = 0; i < count; i++) begin
     cgn_tb_rand_desc pick = churn_picker();
     cgn_desc_t       desc;
-    if (!pick.randomize()) tb_fail("randomize of a descriptor");
+    if (pick.randomize() == 0) tb_fail("randomize of a descriptor");
     desc = make_desc(pick.slot, pick.samples, 32'(pick.pattern));
     pick.apply(desc);
     while (host.sq_full()) begin
@@ -493,7 +495,7 @@ task automatic churn_commands(int unsigned count);
     cgn_cmd_result_e result;
     int unsigned     valid = 0;
     int unsigned     idle[$];
-    if (!cmd.randomize()) tb_fail("randomize of a slot command");
+    if (cmd.randomize() == 0) tb_fail("randomize of a slot command");
     host.wait_cycles(cmd.gap);
     if (cmd.at_dispatch) cmd.slot = 8'(last_post_slot);
     churn_cmd(32'(cmd.code), 32'(cmd.slot), cmd.image, !cmd.at_dispatch, result);
@@ -584,7 +586,7 @@ task automatic test_slot_churn();
   slots = new(cfg.NumSlots);
   slot_logs_clear();
   trace = $test$plusargs("trace");
-  if (!dram_knobs.randomize()) tb_fail("randomize of the DRAM knobs");
+  if (dram_knobs.randomize() == 0) tb_fail("randomize of the DRAM knobs");
   dram_knobs.apply(dram);
   lite.max_delay = $urandom_range(4, 0);
   start($urandom_range(16, 4), $urandom_range(16, 4));
