@@ -592,7 +592,7 @@ task automatic test_slot_churn();
   start($urandom_range(16, 4), $urandom_range(16, 4));
 
   // Two or three networks on four slots
-  if ($urandom_range(1, 0) && build_net(2, 1, seed + 2)) kinds[2] = 1;
+  if ($urandom_range(1, 0) && build_net(2, 3, seed + 2)) kinds[2] = 3;
   foreach (kinds[s]) begin
     net_kind[s] = kinds[s];
     churn_images(s, kinds[s]);
