@@ -127,6 +127,8 @@ bool tile_row(const Layer& layer, unsigned array_dim, unsigned tap, unsigned cha
               unsigned& group, unsigned& row);
 unsigned out_steps(unsigned t_in, unsigned stride);
 unsigned row_bytes(unsigned channels, unsigned array_dim);
+// Depthwise region rows are whole words for every channel count
+unsigned dw_row_bytes(unsigned channels, unsigned array_dim);
 
 // -----------------------------------------------------------------------------
 // Parameters of one layer, as read from the weight image
@@ -238,6 +240,19 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
               const BuildCfg& cfg);
 // Kind of the last build at model_addr, or -1 when the image there no longer matches it
 int built_kind(uint64_t model_addr, const ModelHeader& header);
+// -----------------------------------------------------------------------------
+// VERIFY
+// -----------------------------------------------------------------------------
+enum LoadResult : int { kLoadOk = 2, kLoadCrc = 4, kLoadProgram = 5 };
+
+struct VerifyOutcome {
+  int result = kLoadOk;
+  int layer = -1;
+  std::string reason;
+};
+
+VerifyOutcome program_check(uint64_t model_addr, const BuildCfg& cfg);
+
 std::vector<uint16_t> sample_values(uint32_t seed, int pattern, unsigned n);
 void samples_build(uint32_t seed, int pattern, unsigned n, uint64_t addr);
 

@@ -95,8 +95,8 @@ Layer conv(unsigned cin, unsigned cout, unsigned kernel, unsigned stride, unsign
 }
 
 Layer dwpw(unsigned channels, unsigned dw_kernel, unsigned dw_dilation, unsigned dw_pad,
-           unsigned act, bool residual) {
-  Layer layer = conv(channels, channels, 1, 1, 1, 0, act);
+           unsigned act, bool residual, unsigned cout = 0) {
+  Layer layer = conv(channels, cout == 0 ? channels : cout, 1, 1, 1, 0, act);
   layer.op = kOpDwpw;
   layer.residual = residual ? 1 : 0;
   layer.dw_kernel = dw_kernel;
@@ -148,7 +148,29 @@ std::vector<Layer> random_shapes(Rng& rng, unsigned array_dim, unsigned channel_
   return layers;
 }
 
-std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned channel_limit) {
+// Narrow DWPW chain: 16, 48 and 100 channels, so consecutive DWPW layers differ in their
+// depthwise row bytes. The 64 KiB scratchpad takes a stride-36 stem and 12, 48 and 16 channels.
+std::vector<Layer> narrow_dwpw(unsigned array_dim, bool small_spad) {
+  std::vector<Layer> layers;
+  if (small_spad) {
+    layers.push_back(conv(1, 8, 15, 6, 1, 7, kActRelu));
+    layers.push_back(conv(8, 12, 5, 6, 1, 2, kActRelu));
+    layers.push_back(dwpw(12, 9, 1, 4, kActTable, false, 48));
+    layers.push_back(dwpw(48, 5, 2, 4, kActRelu, false, 16));
+    layers.push_back(dwpw(16, 3, 3, 3, kActTable, 16 >= array_dim, 16));
+    layers.push_back(conv(16, 5, 1, 1, 1, 0, kActNone));
+  } else {
+    layers.push_back(conv(1, 16, 15, 5, 1, 7, kActRelu));
+    layers.push_back(dwpw(16, 9, 1, 4, kActTable, false, 48));
+    layers.push_back(dwpw(48, 5, 2, 4, kActRelu, false, 100));
+    layers.push_back(dwpw(100, 3, 3, 3, kActTable, 100 >= array_dim, 100));
+    layers.push_back(conv(100, 5, 1, 1, 1, 0, kActNone));
+  }
+  return layers;
+}
+
+std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned channel_limit,
+                          bool small_spad) {
   std::vector<Layer> layers;
   switch (kind) {
     case 0:
@@ -188,6 +210,14 @@ std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned chann
       layers.push_back(conv(2, 5, 1, 1, 1, 0, kActTable));
       layers.push_back(conv(5, 5, 1, 1, 1, 0, kActNone));
       break;
+    case 7:
+    case 8:
+      layers = narrow_dwpw(array_dim, small_spad);
+      break;
+    // Level classifier: the class follows the INT8 input level alone
+    case 9:
+      layers.push_back(conv(1, 5, 1, 1, 1, 0, kActNone));
+      break;
     default:
       break;
   }
@@ -199,7 +229,7 @@ std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned chann
 // -----------------------------------------------------------------------------
 uint32_t round_up(uint64_t value, uint64_t step) { return uint32_t((value + step - 1) / step * step); }
 
-bool place_regions(std::vector<Layer>& layers, const BuildCfg& cfg) {
+bool place_regions(std::vector<Layer>& layers, const BuildCfg& cfg, bool separate_dw) {
   const unsigned a = cfg.array_dim;
   uint64_t staging = uint64_t(cfg.spad_bytes) - kInt8AreaBytes - uint64_t(cfg.raw_areas) * kRawAreaBytes;
   if (int64_t(staging) <= 0) return false;
@@ -207,13 +237,17 @@ bool place_regions(std::vector<Layer>& layers, const BuildCfg& cfg) {
   // Ping-pong: even layers write region 0, odd layers region 1
   uint64_t size[2] = {0, 0};
   uint64_t dw_size = 0;
+  std::vector<uint64_t> dw_sizes(layers.size(), 0);
   unsigned steps = kMaxSamples;
   for (size_t l = 0; l < layers.size(); ++l) {
     const Layer& layer = layers[l];
     if (layer.op == kOpDwpw) {
-      // Room for the whole map or two time blocks, whichever is larger
-      uint64_t rows = std::max<uint64_t>(steps, 2ull * cfg.acc_depth);
-      dw_size = std::max<uint64_t>(dw_size, round_up(rows * row_bytes(layer.cin, a), a));
+      // Room for the whole map or two near-equal time blocks, whichever is larger
+      uint64_t blocks = (steps + cfg.acc_depth - 1) / cfg.acc_depth;
+      uint64_t block = (steps + blocks - 1) / blocks;
+      uint64_t rows = std::max<uint64_t>(steps, 2 * block);
+      dw_sizes[l] = round_up(rows * dw_row_bytes(layer.cin, a), a);
+      dw_size = std::max<uint64_t>(dw_size, dw_sizes[l]);
     }
     steps = out_steps(steps, layer.stride);
     if (l + 1 < layers.size()) {
@@ -222,15 +256,22 @@ bool place_regions(std::vector<Layer>& layers, const BuildCfg& cfg) {
     }
   }
   uint32_t base[2] = {0, round_up(size[0], a)};
-  uint32_t dw_base = round_up(uint64_t(base[1]) + size[1], a);
-  if (uint64_t(dw_base) + dw_size > staging) return false;
+  uint64_t dw_base = round_up(uint64_t(base[1]) + size[1], a);
+  if (!separate_dw && dw_base + dw_size > staging) return false;
 
+  // Separate depthwise regions follow one another
   for (size_t l = 0; l < layers.size(); ++l) {
     Layer& layer = layers[l];
     layer.in_base = l == 0 ? 0 : base[(l - 1) % 2];
     layer.out_base = l + 1 < layers.size() ? base[l % 2] : 0;
     layer.res_base = layer.residual ? layer.in_base : 0;
-    layer.dw_base = layer.op == kOpDwpw ? dw_base : 0;
+    layer.dw_base = 0;
+    if (layer.op != kOpDwpw) continue;
+    layer.dw_base = uint32_t(dw_base);
+    if (separate_dw) {
+      if (dw_base + dw_sizes[l] > staging) return false;
+      dw_base = round_up(dw_base + dw_sizes[l], a);
+    }
   }
   return true;
 }
@@ -333,6 +374,8 @@ class Builder {
   }
 
   size_t bytes() const { return image_.size(); }
+
+  void set_layers(const std::vector<Layer>& layers) { layers_ = layers; }
 
  private:
   BuildCfg cfg_;
@@ -471,8 +514,9 @@ void event_weights(Builder& builder, const Layer& layer, size_t index, Rng& rng)
 // -----------------------------------------------------------------------------
 // Network builder
 // -----------------------------------------------------------------------------
-// Kinds 0 to 4 have random weights and give near-uniform outputs. Kind 5 makes every frame
-// peaked. Kind 6 behaves like a trained basecaller on the random-walk samples (pattern 0).
+// Kinds 0 to 4 and 7 have random weights and give near-uniform outputs. Kind 5 makes every
+// frame peaked. Kind 8 is kind 7 with stride 2 on its first DWPW layer, which VERIFY refuses.
+// Kind 9 classifies each input level on its own (blank near the median). Kind 6 behaves like a trained basecaller on the random-walk samples (pattern 0).
 // Its layer 0 (kernel 6, stride 2) forms the step across the middle of its window and the
 // level after it. Layer 1 turns the step into a stay feature, high when the signal is flat,
 // and the level into four overlapping triangular bins, one per base. The head makes flat
@@ -484,16 +528,16 @@ void event_weights(Builder& builder, const Layer& layer, size_t index, Rng& rng)
 int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr,
               const BuildCfg& cfg) {
   const unsigned a = cfg.array_dim;
-  if (kind < 0 || kind > 6 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
+  if (kind < 0 || kind > 9 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
   Rng rng(uint64_t(seed) * 0x100000001B3ull + uint64_t(kind) * 0x9E37ull + 1);
 
   // Random shapes shrink their channel limit until the regions fit below the staging area
   std::vector<Layer> layers;
   unsigned channel_limit = 256;
   for (unsigned attempt = 0; attempt < 24; ++attempt) {
-    layers = shapes(kind, rng, a, channel_limit);
+    layers = shapes(kind, rng, a, channel_limit, cfg.spad_bytes < kSpadSpan);
     if (layers.empty()) return -1;
-    if (place_regions(layers, cfg)) break;
+    if (place_regions(layers, cfg, kind == 7 || kind == 8)) break;
     layers.clear();
     if (kind != 3) return -2;
     channel_limit = std::max(1u, channel_limit * 2 / 3);
@@ -509,7 +553,7 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
   for (size_t l = 0; l < layers.size(); ++l) {
     const Layer& layer = layers[l];
     int8_t table[256];
-    if (kind == 5 && l == 1) {
+    if ((kind == 5 && l == 1) || kind == 9) {
       make_quantizer(table);
     } else if (kind == 6 && l == 1) {
       make_bump(table);
@@ -519,7 +563,7 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
     builder.set_table(layer, table);
     if (kind == 6) {
       event_weights(builder, layer, l, rng);
-    } else if (kind == 5 && l == 2) {
+    } else if ((kind == 5 && l == 2) || kind == 9) {
       for (unsigned c = 0; c < kNumClasses; ++c) {
         builder.set_weight(layer, 0, 0, c, int8_t(kPeakCenter[c]));
         ChannelParam param;
@@ -543,7 +587,7 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
   for (size_t l = 0; l < layers.size(); ++l) {
     const Layer& layer = layers[l];
     bool final_layer = l + 1 == layers.size();
-    if (kind == 5 && l == 2) continue;
+    if ((kind == 5 && l == 2) || kind == 9) continue;
     if (kind == 6 && l > 0) continue;
 
     ChannelParam unit;
@@ -577,6 +621,16 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
       }
       builder.set_pw(layer, c, param);
     }
+  }
+
+  // The strided DWPW layer is written after calibration, which runs every DWPW layer at stride 1
+  if (kind == 8) {
+    for (Layer& layer : layers) {
+      if (layer.op != kOpDwpw) continue;
+      layer.stride = 2;
+      break;
+    }
+    builder.set_layers(layers);
   }
 
   ModelImage model = builder.flush(layers.size(), input_scale, quality);

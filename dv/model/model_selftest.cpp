@@ -376,7 +376,7 @@ void test_builders() {
   const uint64_t weight_addr = 0x20000000;
   const uint64_t sample_addr = 0x30000000;
   for (const BuildCfg& cfg : configs) {
-    for (int kind = 0; kind <= 6; ++kind) {
+    for (int kind = 0; kind <= 9; ++kind) {
       std::string name = "kind " + std::to_string(kind) + " A " + std::to_string(cfg.array_dim) +
                          " spad " + std::to_string(cfg.spad_bytes >> 10) + " KiB";
       dram_clear();
@@ -384,7 +384,7 @@ void test_builders() {
       int bytes = net_build(11 + unsigned(kind), kind, model_addr, weight_addr, cfg);
       double seconds =
           std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-      bool small_spad = cfg.spad_bytes < (1u << 20);
+      bool small_spad = cfg.spad_bytes < kSpadSpan;
       if (small_spad && (kind == 1 || kind == 2 || kind == 4)) {
         expect(bytes < 0, name + " does not fit a 64 KiB scratchpad");
         continue;
@@ -392,6 +392,10 @@ void test_builders() {
       expect(bytes > 0, name + " builds");
       if (bytes <= 0) continue;
       expect(image_crcs_valid(model_addr), name + " CRCs");
+      VerifyOutcome verify = program_check(model_addr, cfg);
+      expect_eq(verify.result, kind == 8 ? kLoadProgram : kLoadOk,
+                name + " VERIFY result (" + verify.reason + ")");
+      if (kind == 8) continue;
 
       ModelImage image = model_read(model_addr);
       unsigned product = 1;
@@ -406,7 +410,27 @@ void test_builders() {
                   "%u saturations, built in %.2f s, predicted in %.2f s\n",
                   name.c_str(), image.header.layers, bytes, n, pred.frames,
                   pred.decode.bases.size(), pred.norm.saturations, seconds, predict_seconds);
-      expect(pred.decode.bases.size() > 0, name + " emits bases");
+      expect(pred.decode.bases.size() > 0 || kind == 9, name + " emits bases");
+
+      // Narrow DWPW chain: a DWPW layer below ArrayDim or off its multiples, and two
+      // consecutive DWPW layers with their own depthwise bases and row bytes
+      if (kind == 7) {
+        bool off_multiple = false;
+        bool distinct = false;
+        for (size_t l = 0; l < image.layers.size(); ++l) {
+          const Layer& layer = image.layers[l];
+          if (layer.op != kOpDwpw) continue;
+          off_multiple |= layer.cin % cfg.array_dim != 0;
+          if (l > 0 && image.layers[l - 1].op == kOpDwpw) {
+            const Layer& before = image.layers[l - 1];
+            distinct |= before.dw_base != layer.dw_base &&
+                        dw_row_bytes(before.cin, cfg.array_dim) != dw_row_bytes(layer.cin, cfg.array_dim);
+          }
+        }
+        expect(off_multiple, name + " has a DWPW layer off the ArrayDim multiples");
+        expect(distinct, name + " has consecutive DWPW layers with their own bases and rows");
+        expect_eq(n, kMaxSamples, name + " takes MaxSamples samples");
+      }
       expect(pred.decode.bases.size() < pred.frames, name + " is not all bases");
 
       if (kind == 5) {
@@ -455,6 +479,55 @@ void test_builders() {
 }
 
 // -----------------------------------------------------------------------------
+// VERIFY rules on edited records of the narrow DWPW network
+// -----------------------------------------------------------------------------
+void test_verify() {
+  const BuildCfg cfg = {64, 1u << 20, 16, 512};
+  const uint64_t model_addr = 0x10000000;
+  const uint64_t weight_addr = 0x20000000;
+  dram_clear();
+  expect(net_build(3, 7, model_addr, weight_addr, cfg) > 0, "narrow DWPW network builds");
+  const ModelImage built = model_read(model_addr);
+  expect_eq(program_check(model_addr, cfg).result, kLoadOk, "DWPW with cin 16 and 48 on A 64 passes");
+
+  struct Edit {
+    const char* what;
+    unsigned layer;
+    void (*apply)(Layer&);
+    int result;
+  };
+  const Edit edits[] = {
+      {"DWPW stride 2", 1, [](Layer& l) { l.stride = 2; }, kLoadProgram},
+      {"DWPW stride 6", 2, [](Layer& l) { l.stride = 6; }, kLoadProgram},
+      {"DWPW pointwise kernel 3", 1, [](Layer& l) { l.kernel = 3; }, kLoadProgram},
+      {"DWPW pointwise pad 1", 2, [](Layer& l) { l.pad = 1; }, kLoadProgram},
+      {"DWPW dw_pad above the reach", 1, [](Layer& l) { l.dw_pad = 9; }, kLoadProgram},
+      {"DWPW dw_pad at the reach", 1, [](Layer& l) { l.dw_pad = 8; }, kLoadOk},
+      {"residual on 48 channels", 1, [](Layer& l) { l.residual = 1; }, kLoadProgram},
+      {"depthwise base off ArrayDim", 2, [](Layer& l) { l.dw_base += 16; }, kLoadProgram},
+      {"depthwise region past the staging area", 3, [](Layer& l) { l.dw_base = 0xD0000; },
+       kLoadProgram},
+      {"CONV stride 2 stays legal", 0, [](Layer& l) { l.stride = 2; }, kLoadOk},
+  };
+  for (const Edit& edit : edits) {
+    ModelImage image = built;
+    edit.apply(image.layers[edit.layer]);
+    model_write(model_addr, image);
+    VerifyOutcome outcome = program_check(model_addr, cfg);
+    expect_eq(outcome.result, edit.result, std::string(edit.what) + " (" + outcome.reason + ")");
+  }
+
+  // A program CRC that no longer matches
+  ModelImage image = built;
+  model_write(model_addr, image);
+  uint8_t flip = 0;
+  dram_read(model_addr + kModelQualOffset, &flip, 1);
+  flip ^= 1;
+  dram_write(model_addr + kModelQualOffset, &flip, 1);
+  expect_eq(program_check(model_addr, cfg).result, kLoadCrc, "quality table changed after the CRC");
+}
+
+// -----------------------------------------------------------------------------
 // Dump of generated chunks for the NumPy checks
 // -----------------------------------------------------------------------------
 int dump_chunks(const std::string& dir, unsigned count, int only_kind, int only_beam) {
@@ -499,6 +572,7 @@ int main(int argc, char** argv) {
   test_tile_rows();
   test_result_area();
   test_decoder();
+  test_verify();
   test_builders();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

@@ -17,14 +17,12 @@
 #                   dump of model_selftest --dump is checked as it stands
 #
 # The reference is a textbook CTC prefix beam search in float64 on softmax(logits / 1024)
-# with the chunk's width. The share of equal chunks is printed for every builder kind seen
-# and for the peaked chunks (every frame has one class of probability 0.9 or more).
-#
-# Gated groups must reach 98 percent each. By default these are the peaked chunks and the
-# chunks of kinds 5 and 6, whose outputs resemble a trained network. The random-weight
-# kinds 0 to 4 give near-uniform outputs on which the Q5.13 search and the float64 search
-# often settle on different prefixes of nearly equal probability, so they are reported
-# and not gated. --all gates on all chunks as one group, --gate-kinds sets the kinds.
+# with the chunk's width. Every chunk that reached a lane (status 0) counts, and all of
+# them form the one gated group, which must reach 98 percent. The shares of every builder
+# kind and of the peaked chunks (every frame has one class of probability 0.9 or more)
+# are printed as well. Each miss is printed with its margin, the float64 CTC
+# log-probability of the float64 best prefix minus that of the decoded prefix, both
+# summed over every alignment.
 
 import argparse
 import math
@@ -37,7 +35,6 @@ import numpy as np
 REQUIRED_SHARE = 0.98
 MAX_BEAM = 32
 BASES = "-ACGT"
-DEFAULT_GATE_KINDS = "5,6"
 
 
 def log_add(a, b):
@@ -82,6 +79,35 @@ def prefix_beam_search(logits, width):
     return "".join(BASES[c] for c in best)
 
 
+def log_softmax(logits):
+    z = logits.astype(np.float64) / 1024.0
+    z -= z.max(axis=1, keepdims=True)
+    return z - np.log(np.exp(z).sum(axis=1, keepdims=True))
+
+
+def ctc_log_probability(logp, text):
+    """Float64 log-probability of a base string over every CTC alignment."""
+    labels = [BASES.index(b) for b in text]
+    extended = np.zeros(2 * len(labels) + 1, dtype=np.int64)
+    extended[1::2] = labels
+    count = len(extended)
+    if len(logp) == 0:
+        return 0.0 if not labels else -math.inf
+    # A label may skip the blank before it when it differs from the label two back
+    skip = np.zeros(count, dtype=bool)
+    skip[3::2] = extended[3::2] != extended[1:-2:2]
+    alpha = np.full(count, -np.inf)
+    alpha[0] = logp[0][0]
+    if count > 1:
+        alpha[1] = logp[0][extended[1]]
+    for frame in logp[1:]:
+        shifted1 = np.concatenate(([-np.inf], alpha[:-1]))
+        shifted2 = np.where(skip, np.concatenate(([-np.inf, -np.inf], alpha[:-2])), -np.inf)
+        alpha = np.logaddexp(np.logaddexp(alpha, shifted1), shifted2) + frame[extended]
+    tail = alpha[-2:] if count > 1 else alpha[-1:]
+    return float(np.logaddexp.reduce(tail))
+
+
 def is_peaked(logits):
     z = logits.astype(np.float64) / 1024.0
     z -= z.max(axis=1, keepdims=True)
@@ -116,6 +142,10 @@ def check_chunk(directory):
     beam = int(meta.get("beam", "8"))
     width = 1 if beam == 0 else min(beam, MAX_BEAM)
     expected = prefix_beam_search(logits, width)
+    margin = 0.0
+    if observed != expected:
+        logp = log_softmax(logits)
+        margin = ctc_log_probability(logp, expected) - ctc_log_probability(logp, observed)
     return {
         "directory": directory,
         "kind": int(meta["kind"]) if "kind" in meta else None,
@@ -124,6 +154,7 @@ def check_chunk(directory):
         "expected": expected,
         "observed": observed,
         "source": source,
+        "margin": margin,
     }
 
 
@@ -135,12 +166,8 @@ def share_text(equal, total):
 def main():
     parser = argparse.ArgumentParser(description="Compare decoded bases with a float64 prefix beam search.")
     parser.add_argument("dirs", nargs="+", type=pathlib.Path)
-    parser.add_argument("--all", action="store_true", help="gate on all chunks as one group")
-    parser.add_argument("--gate-kinds", default=DEFAULT_GATE_KINDS,
-                        help="comma-separated builder kinds gated one by one (default %(default)s)")
     parser.add_argument("--jobs", type=int, default=0, help="worker processes (default: all CPUs)")
     args = parser.parse_args()
-    gate_kinds = sorted({int(k) for k in args.gate_kinds.split(",") if k.strip()})
 
     directories = []
     for path in args.dirs:
@@ -165,22 +192,13 @@ def main():
         kind = result["kind"]
         key = f"kind {kind}" if kind is not None else "kind unknown"
         groups.setdefault(key, []).append(result)
-    if not args.all:
-        for kind in gate_kinds:
-            groups.setdefault(f"kind {kind}", [])
     kind_keys = sorted(groups, key=lambda key: (key == "kind unknown", len(key), key))
     groups["peaked"] = [r for r in results if r["peaked"]]
     groups["all"] = results
 
-    if args.all:
-        gated = ["all"]
-        print("gate: all chunks as one group")
-    else:
-        gated = ["peaked"] + [f"kind {k}" for k in gate_kinds]
-        listed = ", ".join(str(k) for k in gate_kinds) or "none"
-        print(f"gate: peaked chunks and chunks of kinds {listed}, each group on its own")
-        print("not gated: other kinds and chunks without a kind, reported only")
-    print(f"required share: {100.0 * REQUIRED_SHARE:.0f} percent of a group's chunks equal")
+    gated = ["all"]
+    print("gate: every chunk that reached a lane, as one group; kinds and peaked chunks reported")
+    print(f"required share: {100.0 * REQUIRED_SHARE:.0f} percent of the chunks equal")
 
     for result in results:
         if result["equal"]:
@@ -190,7 +208,8 @@ def main():
         expected = result["expected"]
         observed = result["observed"]
         print(f"MISS {result['directory']} (kind {kind}, {label}) width {result['width']}: "
-              f"float64 {len(expected)} bases, {result['source']} {len(observed)} bases")
+              f"float64 {len(expected)} bases, {result['source']} {len(observed)} bases, "
+              f"margin {result['margin']:.4g} nats")
         first = next((i for i, (e, o) in enumerate(zip(expected, observed)) if e != o),
                      min(len(expected), len(observed)))
         print(f"  first difference at base {first}: float64 '{expected[first:first + 24]}', "
@@ -211,7 +230,8 @@ def main():
             width_text = "  [" + " ".join(parts) + "]"
         verdict = "reported"
         if key in gated and not members:
-            verdict = "gated, no chunks, not counted"
+            verdict = "gated, no chunks, FAIL"
+            failed += 1
         elif key in gated:
             ok = equal / len(members) >= REQUIRED_SHARE
             verdict = "gated, pass" if ok else "gated, FAIL"
@@ -219,9 +239,6 @@ def main():
             failed += int(not ok)
         print(f"{key + ':':14s} {share_text(equal, len(members)):32s} {verdict}{width_text}")
 
-    if passed + failed == 0:
-        print("no chunks in any gated group")
-        failed += 1
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 
