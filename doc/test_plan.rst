@@ -47,22 +47,105 @@ Name         Testbench                                      Scope
 The top-level tests are selected with ``+test=<name>`` on ``tb_top``. The small build uses the place-and-route
 configuration and the default build uses the default configuration. They are listed in the following table.
 
-================  ===============  ============================================================================
-Test              Build            Scope
-================  ===============  ============================================================================
-``smoke``         small, default   One chunk through the whole block
-``reject``        small            Register access rules and dispatch checks with every failing status
-``mad_floor``     small            Chunks whose MAD is below the floor
-``two_slots``     small            Chunks alternating between two loaded slots
-``cpl_error``     small            Failed completion write, halt and retry
-``bus_error``     small            Failed sample, weight and result traffic
-``retire_busy``   small            RETIRE and ERASE while chunks hold references
-``lanes``         small            Both decoder lanes in use at once
-``reset``         small            Reset with chunks and AXI traffic in flight, then a full re-run
-``random``        small            Random descriptors, register writes and DRAM latency
-``slot_swap``     default          Load and verify of one slot while another runs, activation latency
-``perf``          default          Array utilization on the reference network
-================  ===============  ============================================================================
+======================  ===============  ======================================================================
+Test                    Build            Scope
+======================  ===============  ======================================================================
+``smoke``               small, default   One chunk through the whole block
+``reject``              small            Register access rules and dispatch checks with every failing status
+``mad_floor``           small            Chunks whose MAD is below the floor
+``two_slots``           small            Chunks alternating between two loaded slots
+``cpl_error``           small            Failed completion write, halt and retry
+``bus_error``           small            Failed sample, weight and result traffic
+``retire_busy``         small            RETIRE and ERASE while chunks hold references
+``lanes``               small            Both decoder lanes in use at once
+``reset``               small            Reset with chunks and AXI traffic in flight, then a full re-run
+``random``              small            Random descriptors, register writes and DRAM latency
+``slot_swap``           default          Load and verify of one slot while another runs, activation latency
+``perf``                default          Array utilization, cycles per chunk and completion interval on the reference
+                                         network
+``greedy_w1``           small            Width 1 against greedy argmax decoding on peaked chunks (kind 5)
+``all_blank``           small            Chunks of equal samples on the level classifier (kind 9): no base, an
+                                         all-zero move table, no base or quality beat, status OK
+``repeat_split``        small            A base repeated across a blank is emitted twice (kind 9), widths 1, 8, 32
+``short_chunks``        default          Chunks of 1, 5, 100 and 582 samples on the reference network
+``retire_queued``       small            RETIRE with chunks dispatched (OK) and chunks still in the ring (SLOT)
+``dw_narrow``           small, default   DWPW layers of 12, 16, 48 and 100 channels with their own depthwise regions
+``dw_edge``             small, default   A 600-sample chunk right after a 5,120-sample chunk, twice
+``dw_stride_reject``    small, default   VERIFY of a DWPW layer with stride 2 ends PROGRAM, the same chain at
+                                         stride 1 passes
+======================  ===============  ======================================================================
+
+The directed tests are described in the following table. Every chunk of every test is also checked against the
+C++ model (completion and result area) and dumped for the NumPy checks of section 2.4.
+
+====================  ==========================================================================================
+Test                  Stimulus and expected result
+====================  ==========================================================================================
+``greedy_w1``         Six chunks of 1 to 1,024 samples at beam width 1. Every frame must have one class with a
+                      log-probability of at least -863 (probability 0.9), and the bases and move bits must equal
+                      the argmax path with repeats merged and blanks removed.
+``all_blank``         Chunks of 1, 2, 37, 600 and 1,024 equal samples at widths 1 and 32. The completion gives
+                      zero bases and the chunk's frame count, every move bit is clear, and the result area
+                      outside the move beats keeps its guard bytes.
+``repeat_split``      One sample per frame at the median level (blank) or at -6, -3, +3 and +6 from it (A, C, G,
+                      T), with more than half the samples at the median, so the MAD floor of 1 is used. The
+                      pattern ``___AA_A__C_CC__TT_T__G__G___A___AAAA_T_TT`` must give ``AACCTTGGAATT``.
+``short_chunks``      Chunks of 1, 5, 100 and 582 samples, shorter than the receptive field, so every layer runs
+                      mostly on zero padding.
+``retire_queued``     Four chunks are dispatched, ENABLE is cleared, three more are posted and the slot is retired.
+                      SQ_HEAD must stay below the three, the four complete OK while the slot is RETIRING, the slot
+                      then goes EMPTY, and after ENABLE is set again the three complete with SLOT. A second slot
+                      repeats this with ENABLE set again while the slot still holds references.
+``dw_narrow``         Six chunks of 1 to 5,120 samples on the narrow DWPW chain (kind 7).
+``dw_edge``           5,120 then 600 samples, and 5,120 then 583 samples, each pair posted back to back, on the
+                      reference network (default build) or the narrow DWPW chain (small build, where the reference
+                      network does not fit). The last depthwise steps of the short chunk read only zero taps.
+``dw_stride_reject``  kind 8 must end VERIFY with PROGRAM, leave the slot LOADING and unverified and refuse
+                      ACTIVATE. A chunk for the slot completes with SLOT. After ERASE the stride-1 chain (kind 7)
+                      loads, verifies and runs a chunk.
+====================  ==========================================================================================
+
+2.3 Test networks
+-----------------
+
+The networks are written by the model's builder, called as ``cgn_net_build`` with a kind. Every builder kind gives
+a program that VERIFY accepts, except kind 8. Kinds 0 to 4 and 7 have random weights calibrated on a random-walk
+chunk and give near-uniform outputs. The kinds are given in the following table.
+
+=====  ==========================================================================================================
+Kind   Network
+=====  ==========================================================================================================
+0      One layer, 1 to 5 channels, kernel 5
+1      CONV stack 1-16-64-64-5 with one stride-5 layer
+2      Reference network: stems 1-16-64 and 64-256 (kernel 15, stride 5), eight DWPW blocks of 256 channels, head
+3      One to four CONV layers of random shape
+4      CONV stem to ArrayDim channels, one DWPW block with residual, head
+5      CONV stack whose head gives every frame one class of probability 0.9 or more
+6      Event network resembling a trained basecaller on random-walk samples
+7      Narrow DWPW chain, each DWPW layer with its own depthwise region. Default scratchpad: stem 1-16 (kernel 15,
+       stride 5), DWPW 16-48, 48-100 and 100-100, head. 64 KiB scratchpad: stems 1-8 and 8-12 (stride 6 each),
+       DWPW 12-48, 48-16 and 16-16 with residual, head.
+8      Kind 7 with stride 2 on its first DWPW layer
+9      Level classifier: the INT8 input, clamped to -100 to 100, selects A, C, blank, G or T by nearest level
+       (-100, -50, 0, 50, 100), every other class at least 9 nats lower at -96, -48, 48 and 96 and 13 nats lower at 0
+=====  ==========================================================================================================
+
+Region bases are placed for MaxSamples samples. A depthwise region holds the whole map or two near-equal time
+blocks, whichever is more, with rows of ceil(C / A) x A bytes for every channel count C.
+
+2.4 NumPy checks
+----------------
+
+``dv/py/check_conv.py`` recomputes every dumped chunk from its samples, model image and weight image:
+normalization, every depthwise and array convolution, requantization, activation and residual, and the array sums
+taken from the sum stream by the testbench. Every layer of every chunk is compared, DWPW layers of any width
+included.
+
+``dv/py/beam_check.py`` decodes every dumped chunk that completed with status OK with a float64 CTC prefix beam
+search of the chunk's width on softmax(logits / 1024). All such chunks form one group, whose share of chunks with
+the same bases must be at least 98 %. No chunk is left out after decoding. Each miss is printed with its margin,
+the float64 log-probability of the float64 best prefix minus that of the decoded prefix, each summed over every
+CTC alignment. A negative margin means the decoded prefix is the more probable one.
 
 3 Coverage Closure
 ==================
@@ -228,6 +311,9 @@ Reference taken and released in one cycle            ``mtab``                   
 Slot command and dispatch on one slot                ``mtab``                     ``cp_mtab_cmd_with_dispatch``,
                                                                                   ``cp_top_dispatch_with_slot_cmd``
 Load of one slot while another runs                  ``slot_swap``                ``cp_top_load_while_running``
+DWPW of any channel count passes VERIFY              ``dw_narrow``                ``cp_seq_dwpw``
+DWPW with stride other than 1 ends PROGRAM           ``dw_stride_reject``         ``cp_mtab_verify_program``
+Chunks in the ring dispatch after RETIRE with SLOT   ``retire_queued``            ``cp_cmd_status_slot``
 ===================================================  ===========================  ===================================
 
 4.5 DMA and AXI
@@ -344,6 +430,9 @@ Candidate offered to a full queue                    ``beam``                   
 Queue holds MaxBeam entries                          ``beam``                     ``cp_queue_full_at_max``
 Both lanes decoding                                  ``lanes``                    ``cp_top_lane1_start``,
                                                                                   ``cp_top_lanes_overlap``
+Width 1 equals greedy decoding on peaked frames      ``greedy_w1``                ``cp_beam_width_one``
+All-blank chunk, no base, status OK                  ``all_blank``                ``cp_trace_no_bases``
+Repeated base split by a blank emitted twice         ``repeat_split``             ``cp_trace_ok``
 ===================================================  ===========================  ===================================
 
 4.10 Trace unit
@@ -372,6 +461,12 @@ AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents.
 unit testbenches also reset their unit in mid-traffic. The performance targets of Interface Specification section 12 are measured by the ``perf`` and
 ``slot_swap`` tests and by the beam unit testbench, which compares each frame period exactly. These are measured
 values, not cover points, and each test fails when its limit is missed.
+
+The ``perf`` test also measures the real-time rate. For 1,536 channels at 5 kHz, a 400 MHz clock and chunks of
+5,120 samples that overlap by 583, one chunk must take at most 236,300 cycles (230.8 per output frame). The rate is
+taken over four chunks from the first to the last array pass command accepted by the array, divided by four, and
+as the mean interval between completion writes after the second completion. Both are given as TARGET lines
+with that limit, next to the array busy share and the DW_WAIT counter.
 
 4.12 Formal proofs
 ------------------

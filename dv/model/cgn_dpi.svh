@@ -41,6 +41,13 @@ import "DPI-C" function int unsigned cgn_dram_read32(input longint addr);
 //      and level binner (1-2 k6 stride 2, 2-5 k1, head 5-5). About 78 percent of frames
 //      have one class of probability 0.9 or more, 12 percent have a second class of 0.2
 //      or more (blank against a base, or two bases), and blank runs have a median of 4
+//   7  narrow DWPW chain, each DWPW layer with its own depthwise region: stem 1-16 k15 s5,
+//      DWPW 16-48, 48-100, 100-100 with residual on A 16, head 100-5. On a 64 KiB
+//      scratchpad: stems 1-8 k15 s6 and 8-12 k5 s6, DWPW 12-48, 48-16, 16-16, head 16-5
+//   8  kind 7 with stride 2 on its first DWPW layer, which VERIFY refuses with PROGRAM
+//   9  level classifier 1-1-5: INT8 input below -75 gives A, -75 to -26 C, -25 to 24 blank,
+//      25 to 74 G, 75 and above T, with the others 9 nats or more below at -96, -48, 48
+//      and 96, and 13 nats below blank at 0
 // Returns the weight image size in bytes, or a negative value when the kind does not fit.
 import "DPI-C" function int cgn_net_build(
   input int unsigned seed,
@@ -51,6 +58,15 @@ import "DPI-C" function int cgn_net_build(
   input int spad_bytes,
   input int raw_areas,
   input int acc_depth
+);
+
+// Expected VERIFY result of the image at model_addr (2 OK, 4 CRC, 5 PROGRAM) under the
+// rules of the interface specification, for this configuration
+import "DPI-C" function int cgn_program_check(
+  input longint model_addr,
+  input int array_dim,
+  input int spad_bytes,
+  input int raw_areas
 );
 
 // Sample patterns: 0 random walk, 1 all equal, 2 two values, 3 full scale 0/65535, 4 uniform

@@ -59,6 +59,13 @@ constexpr int kPeakCenter[kNumClasses] = {0, -100, -50, 50, 100};
 constexpr int kPeakOffset[kNumClasses] = {150, 0, 60, 100, 30};
 constexpr unsigned kPeakMult = 5;
 
+// Level classifier: the input is clamped to +-100 and the head scaled by 10 and lowered by
+// 1,800 before the multiply, so no two classes saturate together at the top, and a blank
+// frame leaves the bases 13 nats below it. A 1,024-frame blank chunk then has no base.
+constexpr int kLevelClamp = 100;
+constexpr int kLevelShift = 1800;
+constexpr uint16_t kLevelMult = 10;
+
 // Event head: a triangle of half-width kBumpWidth turns the step size into a stay level and
 // the level after the step into four overlapping base bins centred on kBinCenter
 constexpr int kBumpWidth = 85;
@@ -216,6 +223,7 @@ std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned chann
       break;
     // Level classifier: the class follows the INT8 input level alone
     case 9:
+      layers.push_back(conv(1, 1, 1, 1, 1, 0, kActTable));
       layers.push_back(conv(1, 5, 1, 1, 1, 0, kActNone));
       break;
     default:
@@ -455,6 +463,10 @@ void make_quantizer(int8_t table[256]) {
   }
 }
 
+void make_clamp(int8_t table[256]) {
+  for (int i = 0; i < 256; ++i) table[i] = int8_t(std::max(-kLevelClamp, std::min(kLevelClamp, i - 128)));
+}
+
 void make_bump(int8_t table[256]) {
   for (int i = 0; i < 256; ++i) {
     int distance = std::abs(i - 128);
@@ -553,8 +565,10 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
   for (size_t l = 0; l < layers.size(); ++l) {
     const Layer& layer = layers[l];
     int8_t table[256];
-    if ((kind == 5 && l == 1) || kind == 9) {
+    if (kind == 5 && l == 1) {
       make_quantizer(table);
+    } else if (kind == 9 && l == 0) {
+      make_clamp(table);
     } else if (kind == 6 && l == 1) {
       make_bump(table);
     } else {
@@ -563,7 +577,20 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
     builder.set_table(layer, table);
     if (kind == 6) {
       event_weights(builder, layer, l, rng);
-    } else if ((kind == 5 && l == 2) || kind == 9) {
+    } else if (kind == 9 && l == 0) {
+      ChannelParam unit;
+      unit.mult = 1;
+      builder.set_weight(layer, 0, 0, 0, 1);
+      builder.set_pw(layer, 0, unit);
+    } else if (kind == 9) {
+      for (unsigned c = 0; c < kNumClasses; ++c) {
+        builder.set_weight(layer, 0, 0, c, int8_t(kPeakCenter[c]));
+        ChannelParam param;
+        param.bias = -kPeakCenter[c] * kPeakCenter[c] / 2 + kPeakOffset[c] - kLevelShift;
+        param.mult = kLevelMult;
+        builder.set_pw(layer, c, param);
+      }
+    } else if (kind == 5 && l == 2) {
       for (unsigned c = 0; c < kNumClasses; ++c) {
         builder.set_weight(layer, 0, 0, c, int8_t(kPeakCenter[c]));
         ChannelParam param;

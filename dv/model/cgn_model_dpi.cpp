@@ -81,6 +81,19 @@ int cgn_net_build(unsigned int seed, int kind, long long model_addr, long long w
   return cgn::net_build(seed, kind, uint64_t(model_addr), uint64_t(weight_addr), cfg);
 }
 
+int cgn_program_check(long long model_addr, int array_dim, int spad_bytes, int raw_areas) {
+  cgn::BuildCfg cfg;
+  cfg.array_dim = unsigned(array_dim);
+  cfg.spad_bytes = unsigned(spad_bytes);
+  cfg.raw_areas = unsigned(raw_areas);
+  cgn::VerifyOutcome outcome = cgn::program_check(uint64_t(model_addr), cfg);
+  if (outcome.result != cgn::kLoadOk) {
+    std::printf("cgn_model: VERIFY of 0x%010llx expected to end %d (layer %d, %s)\n",
+                (unsigned long long)model_addr, outcome.result, outcome.layer, outcome.reason.c_str());
+  }
+  return outcome.result;
+}
+
 void cgn_samples_build(unsigned int seed, int pattern, int n, long long addr) {
   cgn::samples_build(seed, pattern, unsigned(n), uint64_t(addr));
 }

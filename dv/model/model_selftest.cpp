@@ -455,6 +455,14 @@ void test_builders() {
         expect(greedy_width.bases == greedy, name + " width 1 equals greedy");
       }
 
+      // Level classifier: equal samples give a blank chunk even at the widest beam
+      if (kind == 9) {
+        samples_build(6, 1, n, sample_addr);
+        Prediction blank = predict(model_addr, sample_addr, n, 32, 1, cfg.array_dim);
+        expect(blank.decode.bases.empty() && blank.frames == n,
+               name + " equal samples decode to no base at width 32");
+      }
+
       // Event network: mostly confident frames, with a share of two competing classes
       if (kind == 6) {
         unsigned confident = 0;

@@ -132,3 +132,6 @@ int unsigned ctx_slot[16];
 bit dump_tag[logic [31:0]];
 string dump_dir = "";
 longint unsigned sum_vectors;
+longint unsigned pass_first_cycle;
+longint unsigned pass_last_cycle;
+longint unsigned cpl_event_cycles[$];

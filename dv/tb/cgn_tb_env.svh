@@ -271,11 +271,20 @@ class cgn_tb_env;
       "lanes":       test_lanes();
       "slot_cmds":   test_slot_cmds();
       "decode":      test_decode();
+      "greedy_w1":   test_greedy_w1();
+      "all_blank":   test_all_blank();
+      "repeat_split": test_repeat_split();
+      "short_chunks": test_short_chunks();
+      "retire_queued": test_retire_queued();
+      "dw_narrow":   test_dw_narrow();
+      "dw_edge":     test_dw_edge();
+      "dw_stride_reject": test_dw_stride_reject();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
   endtask
 
   `include "cgn_tb_tests.svh"
+  `include "cgn_tb_tests_corner.svh"
 
 endclass

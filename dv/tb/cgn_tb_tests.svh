@@ -562,6 +562,9 @@ task automatic test_perf();
   real                    strided;
   real                    pointwise;
   real                    combined;
+  real                    per_chunk;
+  real                    interval;
+  int unsigned            done;
   void'($value$plusargs("chunks=%d", chunks));
 
   dram.set_fixed(1);
@@ -572,6 +575,9 @@ task automatic test_perf();
   for (int unsigned i = 0; i < chunks; i++) descs.push_back(make_desc(0, samples, 0));
   foreach (descs[i]) dump_tag[descs[i].tag] = (i == 0);
   host.clear_counters();
+  pass_first_cycle = 0;
+  pass_last_cycle  = 0;
+  cpl_event_cycles.delete();
   t0 = vif.cycle;
   foreach (descs[i]) submit_simple(descs[i]);
   drain();
@@ -586,13 +592,40 @@ task automatic test_perf();
            value[CntStridedCycles], strided);
   $display("INFO perf pointwise busy %0d of %0d cycles (%0.2f%%)", value[CntPwBusy],
            value[CntPwCycles], pointwise);
-  $display("INFO perf pointwise wait cycles %0d", value[CntDwWait]);
+  $display("INFO perf pointwise wait on the depthwise engine (DW_WAIT) %0d cycles",
+           value[CntDwWait]);
   $display("INFO perf cycles %0d for %0d chunks, %0.1f cycles per frame", cycles, chunks,
            real'(cycles) / real'(chunks * samples / 5));
   $display("TARGET perf_array_busy_pct measured=%0.2f limit=80 %s", combined,
            combined >= 80.0 ? "PASS" : "FAIL");
   tb_check(combined >= 80.0, $sformatf(
            "array busy %0.2f%% on strided and pointwise layers", combined));
+
+  // Real time: 236,300 cycles per chunk of 4,537 new samples
+  per_chunk = real'(pass_last_cycle - pass_first_cycle) / real'(chunks);
+  $display("INFO perf array passes from cycle %0d to %0d, %0.1f cycles per output frame",
+           pass_first_cycle, pass_last_cycle, per_chunk / real'(samples / 5));
+  $display("TARGET perf_cycles_per_chunk measured=%0.0f limit=236300 %s", per_chunk,
+           (pass_first_cycle != 0 && per_chunk <= 236300.0) ? "PASS" : "FAIL");
+  tb_check(pass_first_cycle != 0 && per_chunk <= 236300.0, $sformatf(
+           "%0.0f cycles per chunk from the first to the last array pass", per_chunk));
+
+  done = cpl_event_cycles.size();
+  tb_check(done == chunks, $sformatf("%0d completion events for %0d chunks", done, chunks));
+  if (done >= 3) begin
+    interval = real'(cpl_event_cycles[done-1] - cpl_event_cycles[1]) / real'(done - 2);
+    foreach (cpl_event_cycles[i]) begin
+      if (i > 0) $display("INFO perf completion %0d after %0d cycles", i,
+                          cpl_event_cycles[i] - cpl_event_cycles[i-1]);
+    end
+    $display("TARGET perf_completion_interval_cycles measured=%0.0f limit=236300 %s", interval,
+             interval <= 236300.0 ? "PASS" : "FAIL");
+    tb_check(interval <= 236300.0, $sformatf(
+             "%0.0f cycles between completions in steady state", interval));
+  end else begin
+    $display("TARGET perf_completion_interval_cycles measured=none limit=236300 FAIL");
+    tb_fail("fewer than three completions, no steady-state interval");
+  end
   final_checks();
 endtask
 

@@ -133,6 +133,18 @@ module tb_top;
     );
   end
 
+  // Array pass commands and completion writes, for perf
+  initial begin
+    forever begin
+      @(posedge tb_if.clk_i);
+      if (tb_if.rst_ni && u_dut.pass_valid && u_dut.pass_ready) begin
+        if (pass_first_cycle == 0) pass_first_cycle = tb_if.cycle;
+        pass_last_cycle = tb_if.cycle;
+      end
+      if (tb_if.rst_ni && u_dut.cpl_event_valid) cpl_event_cycles.push_back(tb_if.cycle);
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Watchdog
   // ---------------------------------------------------------------------------
