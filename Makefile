@@ -22,8 +22,9 @@ VRUN       := +verilator+rand+reset+2
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
 # Top-level tests, each run on the small build and, where marked, on the default build
-TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random slot_cmds decode
-TOP_TESTS_DEFAULT ?= smoke slot_swap perf
+TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random slot_cmds decode \
+                     greedy_w1 all_blank repeat_split retire_queued dw_narrow dw_edge dw_stride_reject
+TOP_TESTS_DEFAULT ?= smoke slot_swap perf short_chunks dw_narrow dw_edge dw_stride_reject
 
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
 KNOWN_FAIL ?=

@@ -610,6 +610,9 @@ task automatic test_perf();
   tb_check(pass_first_cycle != 0 && per_chunk <= 236300.0, $sformatf(
            "%0.0f cycles per chunk from the first to the last array pass", per_chunk));
 
+  // The completion event follows the write response, so it can trail the entry that drain() saw
+  t0 = vif.cycle;
+  while (cpl_event_cycles.size() < chunks && vif.cycle < t0 + 20000) host.wait_cycles(16);
   done = cpl_event_cycles.size();
   tb_check(done == chunks, $sformatf("%0d completion events for %0d chunks", done, chunks));
   if (done >= 3) begin
