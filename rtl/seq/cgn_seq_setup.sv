@@ -12,6 +12,7 @@ module cgn_seq_setup
   input  logic                               clk_i,
   input  logic                               rst_ni,
   input  logic                               start_i,
+  input  ctx_id_t                            ctx_i,
   input  slot_id_t                           slot_i,
   input  logic           [LayerCntWidth-1:0] layers_i,
   input  sample_cnt_t                        samples_i,
@@ -39,8 +40,9 @@ module cgn_seq_setup
   localparam int unsigned ProdWidth = 24;
   localparam int unsigned SpanWidth = 16;
   localparam int unsigned TapWidth = 8;
+  localparam int unsigned RegionWidth = SpadAddrWidth + 2;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SuIdle,
     SuFetch,
     SuWait,
@@ -56,6 +58,11 @@ module cgn_seq_setup
     SuMulFourth,
     SuMulFifth,
     SuMulSixth,
+    SuAlias,
+    SuHalf,
+    SuDivReach,
+    SuReachBlocks,
+    SuReachPosts,
     SuPush
   } setup_state_e;
 
@@ -63,6 +70,8 @@ module cgn_seq_setup
   logic         [   LayerWidth-1:0] layer_q;
   logic         [LayerCntWidth-1:0] layers_q;
   slot_id_t                         slot_q;
+  ctx_id_t                          ctx_q;
+  logic         [LayerSeqWidth-1:0] seq_q;
   dram_addr_t                       weight_addr_q;
   logic         [    StepWidth-1:0] t_in_q;
   logic                             div_run_q;
@@ -71,10 +80,20 @@ module cgn_seq_setup
   logic                             prm_sent_q;
   logic         [ PostIdxWidth-1:0] post_cum_q;
   logic         [ PostIdxWidth-1:0] prev_post_base_q;
+
+  // Regions of the previous layer
   logic                             prev_dwpw_q;
+  logic                             prev_multi_q;
   spad_addr_t                       prev_dw_base_q;
-  logic         [RowBytesWidth-1:0] prev_row_bytes_q;
-  logic                             same_halves;
+  logic         [  RegionWidth-1:0] prev_half_q;
+  logic         [  RegionWidth-1:0] prev_odd_base_q;
+  spad_addr_t                       prev_in_base_q;
+  logic         [  RegionWidth-1:0] prev_in_size_q;
+  spad_addr_t                       prev_out_base_q;
+  spad_addr_t                       prev_res_base_q;
+  logic                             prev_residual_q;
+  logic         [   CountWidth-1:0] prev_blk_len_q;
+  logic         [    StepWidth-1:0] prev_n_blk_q;
 
   // Geometry working registers, the reserved bits of the record are dropped
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,6 +101,8 @@ module cgn_seq_setup
   /* verilator lint_on UNUSEDSIGNAL */
   logic                             packed_q;
   logic         [RowBytesWidth-1:0] row_bytes_q;
+  logic         [RowBytesWidth-1:0] in_row_bytes_q;
+  logic         [  RegionWidth-1:0] in_size_q;
   logic         [     GroupWidth:0] n_cg_q;
   logic         [     GroupWidth:0] n_og_q;
   logic         [    StepWidth-1:0] t_out_q;
@@ -124,6 +145,35 @@ module cgn_seq_setup
   logic         [ PostIdxWidth-1:0] half_even_q;
   logic         [ PostIdxWidth-1:0] half_odd_q;
 
+  // Rows of the previous layer's output read by the first block
+  logic         [    SpanWidth-1:0] tap_reach_q;
+  logic         [    SpanWidth-1:0] reach_q;
+  logic         [    StepWidth-1:0] reach_blocks_q;
+  logic         [ PostIdxWidth-1:0] first_need_q;
+  logic                             chained;
+
+  // Depthwise halves against the previous layer's readers
+  logic                             alias_all_q;
+  logic                             even_on_even_q;
+  logic                             even_on_odd_q;
+  logic                             odd_on_even_q;
+  logic                             odd_on_odd_q;
+  logic         [ PostIdxWidth-1:0] end_even_q;
+  logic         [ PostIdxWidth-1:0] end_odd_q;
+  logic         [  RegionWidth-1:0] odd_base_q;
+  logic         [  RegionWidth-1:0] even_base;
+  logic         [  RegionWidth-1:0] half;
+  logic         [  RegionWidth-1:0] both_halves;
+  logic         [  RegionWidth-1:0] in_base;
+  logic         [  RegionWidth-1:0] prev_even_base;
+  logic         [  RegionWidth-1:0] prev_in_base;
+  logic         [  RegionWidth-1:0] prev_out_base;
+  logic         [  RegionWidth-1:0] prev_res_base;
+  logic                             alias_in;
+  logic                             alias_out;
+  logic                             alias_res;
+  logic                             alias_read;
+
   logic                             div_start;
   logic         [     DivWidth-1:0] div_num;
   logic         [     DivWidth-1:0] div_den;
@@ -140,12 +190,33 @@ module cgn_seq_setup
   logic                             push_done;
   logic                             last_layer;
 
-  assign last_layer  = ({1'b0, layer_q} == layers_q - 1'b1);
+  assign last_layer = ({1'b0, layer_q} == layers_q - 1'b1);
 
-  // The halves of two depthwise layers line up only when both use the same
-  // region and row size. Otherwise a new layer waits for every pointwise pass
-  // of the one before.
-  assign same_halves = (rec_q.dw_base == prev_dw_base_q) && (row_bytes_q == prev_row_bytes_q);
+  function automatic logic overlap(
+      input logic [RegionWidth-1:0] a_base, input logic [RegionWidth-1:0] a_size,
+      input logic [RegionWidth-1:0] b_base, input logic [RegionWidth-1:0] b_size);
+    return (a_size != '0) && (b_size != '0) && (a_base < b_base + b_size)
+        && (b_base < a_base + a_size);
+  endfunction
+
+  // A convolution may start on part of the previous layer's output only when
+  // it reads that output in place
+  assign chained = (layer_q != '0) && !dwpw_q && (rec_q.in_base == prev_out_base_q);
+
+  // Regions for the alias checks
+  assign even_base = RegionWidth'(rec_q.dw_base);
+  assign half = RegionWidth'(half_bytes_q);
+  assign both_halves = RegionWidth'(half_bytes_q) << 1;
+  assign in_base = RegionWidth'(rec_q.in_base);
+  assign prev_even_base = RegionWidth'(prev_dw_base_q);
+  assign prev_in_base = RegionWidth'(prev_in_base_q);
+  assign prev_out_base = RegionWidth'(prev_out_base_q);
+  assign prev_res_base = RegionWidth'(prev_res_base_q);
+
+  assign alias_in = overlap(even_base, both_halves, prev_in_base, prev_in_size_q);
+  assign alias_out = overlap(even_base, both_halves, prev_out_base, in_size_q);
+  assign alias_res = prev_residual_q && overlap(even_base, both_halves, prev_res_base, in_size_q);
+  assign alias_read = prev_dwpw_q && overlap(in_base, in_size_q, prev_even_base, prev_half_q << 1);
 
   // ---------------------------------------------------------------------------
   // Divider operands
@@ -174,12 +245,16 @@ module cgn_seq_setup
         div_num = DivWidth'(rec_q.kernel) + DivWidth'(taps_per_group_q) - 1'b1;
         div_den = DivWidth'(taps_per_group_q);
       end
+      SuDivReach: begin
+        div_num = DivWidth'(reach_q);
+        div_den = (prev_blk_len_q == '0) ? DivWidth'(1) : DivWidth'(prev_blk_len_q);
+      end
       default: ;
     endcase
   end
 
   assign div_state = (state_q == SuDivOut) || (state_q == SuDivBlk) || (state_q == SuDivLen)
-      || (state_q == SuDivTaps) || (state_q == SuDivGroups);
+      || (state_q == SuDivTaps) || (state_q == SuDivGroups) || (state_q == SuDivReach);
   assign div_start = div_state && !div_run_q;
 
   cgn_seq_div #(
@@ -210,6 +285,8 @@ module cgn_seq_setup
       layer_q          <= '0;
       layers_q         <= '0;
       slot_q           <= '0;
+      ctx_q            <= '0;
+      seq_q            <= '0;
       weight_addr_q    <= '0;
       t_in_q           <= '0;
       div_run_q        <= 1'b0;
@@ -219,8 +296,17 @@ module cgn_seq_setup
       post_cum_q       <= '0;
       prev_post_base_q <= '0;
       prev_dwpw_q      <= 1'b0;
+      prev_multi_q     <= 1'b0;
       prev_dw_base_q   <= '0;
-      prev_row_bytes_q <= '0;
+      prev_half_q      <= '0;
+      prev_odd_base_q  <= '0;
+      prev_in_base_q   <= '0;
+      prev_in_size_q   <= '0;
+      prev_out_base_q  <= '0;
+      prev_res_base_q  <= '0;
+      prev_residual_q  <= 1'b0;
+      prev_blk_len_q   <= '0;
+      prev_n_blk_q     <= '0;
     end else begin
       if (div_start) begin
         div_run_q <= 1'b1;
@@ -231,24 +317,22 @@ module cgn_seq_setup
       unique case (state_q)
         SuIdle: begin
           if (start_i) begin
-            state_q          <= SuFetch;
-            layer_q          <= '0;
-            layers_q         <= layers_i;
-            slot_q           <= slot_i;
-            weight_addr_q    <= weight_addr_i;
-            post_cum_q       <= PostIdxWidth'(1);
-            prev_post_base_q <= '0;
-            prev_dwpw_q      <= 1'b0;
-            t_in_q           <= StepWidth'(samples_i);
+            state_q       <= SuFetch;
+            layer_q       <= '0;
+            layers_q      <= layers_i;
+            slot_q        <= slot_i;
+            ctx_q         <= ctx_i;
+            weight_addr_q <= weight_addr_i;
+            t_in_q        <= StepWidth'(samples_i);
           end
         end
-        SuFetch:     state_q <= SuWait;
+        SuFetch:       state_q <= SuWait;
         SuWait: begin
           if (prog_rsp_valid_i) begin
             state_q <= SuGeom;
           end
         end
-        SuGeom:      state_q <= SuDivOut;
+        SuGeom:        state_q <= SuDivOut;
         SuDivOut: begin
           if (div_done) begin
             state_q <= SuDivBlk;
@@ -274,12 +358,21 @@ module cgn_seq_setup
             state_q <= SuMulFirst;
           end
         end
-        SuMulFirst:  state_q <= SuMulSecond;
-        SuMulSecond: state_q <= SuMulThird;
-        SuMulThird:  state_q <= SuMulFourth;
-        SuMulFourth: state_q <= SuMulFifth;
-        SuMulFifth:  state_q <= SuMulSixth;
-        SuMulSixth:  state_q <= SuPush;
+        SuMulFirst:    state_q <= SuMulSecond;
+        SuMulSecond:   state_q <= SuMulThird;
+        SuMulThird:    state_q <= SuMulFourth;
+        SuMulFourth:   state_q <= SuMulFifth;
+        SuMulFifth:    state_q <= SuMulSixth;
+        SuMulSixth:    state_q <= SuAlias;
+        SuAlias:       state_q <= SuHalf;
+        SuHalf:        state_q <= SuDivReach;
+        SuDivReach: begin
+          if (div_done) begin
+            state_q <= SuReachBlocks;
+          end
+        end
+        SuReachBlocks: state_q <= SuReachPosts;
+        SuReachPosts:  state_q <= SuPush;
         SuPush: begin
           if (lay_fire) begin
             lay_sent_q <= 1'b1;
@@ -297,14 +390,24 @@ module cgn_seq_setup
             prev_post_base_q <= post_cum_q;
             post_cum_q       <= post_cum_q + layer_posts_q;
             prev_dwpw_q      <= dwpw_q;
+            prev_multi_q     <= (n_blk_q > StepWidth'(1));
             prev_dw_base_q   <= rec_q.dw_base;
-            prev_row_bytes_q <= row_bytes_q;
+            prev_half_q      <= dwpw_q ? RegionWidth'(half_bytes_q) : '0;
+            prev_odd_base_q  <= odd_base_q;
+            prev_in_base_q   <= lay_o.dw_in_base;
+            prev_in_size_q   <= in_size_q;
+            prev_out_base_q  <= rec_q.out_base;
+            prev_res_base_q  <= rec_q.res_base;
+            prev_residual_q  <= rec_q.residual;
+            prev_blk_len_q   <= blk_len_q;
+            prev_n_blk_q     <= n_blk_q;
             t_in_q           <= t_out_q;
             layer_q          <= layer_q + 1'b1;
+            seq_q            <= seq_q + 1'b1;
             state_q          <= last_layer ? SuIdle : SuFetch;
           end
         end
-        default:     state_q <= SuIdle;
+        default:       state_q <= SuIdle;
       endcase
     end
   end
@@ -323,11 +426,14 @@ module cgn_seq_setup
         n_og_q       <= (GroupWidth + 1)'(((ChanWidth + 1)'(rec_q.cout) + (ChanWidth + 1)'(A - 1)) >> LogA);
         tile_base_q <= weight_addr_q + dram_addr_t'(rec_q.tile_off);
         param_addr_q <= weight_addr_q + dram_addr_t'(rec_q.param_off);
-        if (rec_q.cin < ChanWidth'(A)) begin
-          n_cg_q      <= (GroupWidth + 1)'(1);
+        n_cg_q <= (GroupWidth + 1)'(((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA);
+        in_row_bytes_q <= (rec_q.cin < ChanWidth'(A)) ? RowBytesWidth'(rec_q.cin)
+                                                      : RowBytesWidth'(
+            (((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA) << LogA);
+        // The depthwise region has whole words per step even for narrow maps
+        if (rec_q.cin < ChanWidth'(A) && rec_q.op != OpDwpw) begin
           row_bytes_q <= RowBytesWidth'(rec_q.cin);
         end else begin
-          n_cg_q      <= (GroupWidth + 1)'(((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA);
           row_bytes_q <= RowBytesWidth'((((ChanWidth + 1)'(rec_q.cin) + (ChanWidth + 1)'(A - 1)) >> LogA) << LogA);
         end
       end
@@ -353,6 +459,7 @@ module cgn_seq_setup
       SuMulFirst: begin
         step_q <= StrideWidth'(rec_q.stride) * StrideWidth'(row_bytes_q);
         limit_q <= SpadAddrWidth'(ProdWidth'(t_in_q) * ProdWidth'(row_bytes_q));
+        in_size_q <= RegionWidth'(ProdWidth'(t_in_q) * ProdWidth'(in_row_bytes_q));
         tap_span_q <= SpanWidth'(taps_per_group_q) * SpanWidth'(rec_q.dilation);
         blk_span_q <= SpanWidth'(blk_len_q) * SpanWidth'(rec_q.stride);
         pad_bytes_q <= OffsetWidth'(rec_q.pad) * OffsetWidth'(row_bytes_q);
@@ -364,15 +471,21 @@ module cgn_seq_setup
         half_bytes_q <= SpadAddrWidth'(ProdWidth'(Cfg.AccDepth) * ProdWidth'(row_bytes_q));
         layer_posts_q <= PostIdxWidth'(ProdWidth'(n_blk_q) * ProdWidth'(n_og_q));
         halo_span_q <= 8'(rec_q.dw_kernel - 1'b1) * 8'(rec_q.dw_dilation);
+        tap_reach_q <= SpanWidth'(rec_q.kernel - 1'b1) * SpanWidth'(rec_q.dilation);
       end
       SuMulSecond: begin
         tap_stride_q <= offset_t'(OffsetWidth'(tap_span_q) * OffsetWidth'(row_bytes_q));
         blk_stride_q <= offset_t'(OffsetWidth'(blk_span_q) * OffsetWidth'(row_bytes_q));
         taps_last_q  <= TapWidth'(rec_q.kernel) - taps_before_last_q;
         last_count_q <= t_out_q - last_t0_q;
+        odd_base_q   <= RegionWidth'(rec_q.dw_base) + RegionWidth'(half_bytes_q);
+        reach_q      <= blk_span_q - SpanWidth'(rec_q.stride) + tap_reach_q - SpanWidth'(rec_q.pad);
         halo_q       <= (halo_span_q > rec_q.dw_pad) ? halo_span_q - rec_q.dw_pad : '0;
       end
       SuMulThird: begin
+        if (reach_q >= SpanWidth'(t_in_q)) begin
+          reach_q <= SpanWidth'(t_in_q) - 1'b1;
+        end
         width_last_q <= packed_q ? WinWidthWidth'(ProdWidth'(taps_last_q) * ProdWidth'(rec_q.cin))
                                  : WinWidthWidth'(A);
         limit_tail_q <= SpadAddrWidth'(ProdWidth'(last_count_q) * ProdWidth'(row_bytes_q));
@@ -399,17 +512,62 @@ module cgn_seq_setup
         odd_off_q  <= PostIdxWidth'(ProdWidth'(last_odd_q + 1'b1) * ProdWidth'(n_cg_q));
       end
       SuMulSixth: begin
-        in_need_q <= (layer_q == '0) ? PostIdxWidth'(1) : prev_post_base_q + in_off_q + 1'b1;
-        if (!prev_dwpw_q) begin
-          half_even_q <= '0;
-          half_odd_q  <= '0;
-        end else if (same_halves) begin
-          half_even_q <= prev_post_base_q + even_off_q;
-          half_odd_q  <= (n_blk_q > StepWidth'(1)) ? prev_post_base_q + odd_off_q : '0;
+        in_need_q  <= (layer_q == '0) ? post_cum_q : prev_post_base_q + in_off_q + 1'b1;
+        end_even_q <= prev_post_base_q + even_off_q;
+        end_odd_q  <= prev_post_base_q + odd_off_q;
+      end
+      // Each half against the previous layer's halves, and both halves
+      // against the regions the previous layer's passes, depthwise commands
+      // and posts still use
+      SuAlias: begin
+        even_on_even_q <= prev_dwpw_q && overlap(even_base, half, prev_even_base, prev_half_q);
+        even_on_odd_q <= prev_dwpw_q && prev_multi_q && overlap(
+            even_base, half, prev_odd_base_q, prev_half_q
+        );
+        odd_on_even_q <= prev_dwpw_q && overlap(odd_base_q, half, prev_even_base, prev_half_q);
+        odd_on_odd_q <= prev_dwpw_q && prev_multi_q && overlap(
+            odd_base_q, half, prev_odd_base_q, prev_half_q
+        );
+        alias_all_q <= alias_in || alias_out || alias_res || alias_read;
+      end
+      // A half waits for the last previous block that reads it, or for the
+      // whole previous layer when the regions alias in any other way
+      SuHalf: begin
+        if (layer_q == '0 || !dwpw_q) begin
+          half_even_q <= in_need_q;
+          half_odd_q  <= in_need_q;
         end else begin
-          half_even_q <= post_cum_q;
-          half_odd_q  <= post_cum_q;
+          if (alias_all_q || (even_on_even_q && even_on_odd_q)) begin
+            half_even_q <= post_cum_q;
+          end else if (even_on_even_q) begin
+            half_even_q <= end_even_q;
+          end else if (even_on_odd_q) begin
+            half_even_q <= end_odd_q;
+          end else begin
+            half_even_q <= in_need_q;
+          end
+          if (n_blk_q == StepWidth'(1)) begin
+            half_odd_q <= in_need_q;
+          end else if (alias_all_q || (odd_on_even_q && odd_on_odd_q)) begin
+            half_odd_q <= post_cum_q;
+          end else if (odd_on_even_q) begin
+            half_odd_q <= end_even_q;
+          end else if (odd_on_odd_q) begin
+            half_odd_q <= end_odd_q;
+          end else begin
+            half_odd_q <= in_need_q;
+          end
         end
+      end
+      // The first block of a convolution reads the previous layer's output up
+      // to row reach, so it waits for the posts of the blocks up to that row
+      SuDivReach: begin
+        reach_blocks_q <= (StepWidth'(div_quot) < prev_n_blk_q) ? StepWidth'(div_quot) + 1'b1
+                                                                 : prev_n_blk_q;
+      end
+      SuReachPosts: begin
+        first_need_q <= chained ? prev_post_base_q
+            + PostIdxWidth'(ProdWidth'(reach_blocks_q) * ProdWidth'(n_cg_q)) : post_cum_q;
       end
       default: ;
     endcase
@@ -429,7 +587,9 @@ module cgn_seq_setup
 
   always_comb begin
     lay_o             = '0;
+    lay_o.ctx         = ctx_q;
     lay_o.layer       = layer_q;
+    lay_o.seq         = seq_q;
     lay_o.final_layer = last_layer;
     if (rec_q.stride > 3'd1) begin
       lay_o.perf_class = PerfStrided;
@@ -471,13 +631,15 @@ module cgn_seq_setup
     lay_o.in_fixed       = (layer_q == '0);
     lay_o.in_blk         = in_blk_q;
     lay_o.post_base      = post_cum_q;
+    lay_o.first_need     = first_need_q;
     lay_o.in_need        = in_need_q;
     lay_o.half_need_even = half_even_q;
     lay_o.half_need_odd  = half_odd_q;
   end
 
-  assign prm_o.addr  = param_addr_q;
-  assign prm_o.layer = layer_q;
+  assign prm_o.addr = param_addr_q;
+  assign prm_o.seq  = seq_q;
+  assign prm_o.ctx  = ctx_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
