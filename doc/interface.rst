@@ -589,10 +589,17 @@ Target                                                                          
 ==================================================================================  ==========  =====================
 Array busy on strided and pointwise layers, four 1,024-frame chunks of the          >= 80 %     ``perf`` test
 reference network, 200-cycle DRAM latency
+Cycles per 1,024-frame chunk of the reference network in the same run, from the     <= 236,300  ``perf`` test
+first array pass of the first chunk to the last array pass of the fourth, over four
+Interval between consecutive completions in the same run, in steady state            <= 236,300  ``perf`` test
 Lane cycles per frame at beam width W                                               <= 5W + 8   Beam unit test
 Throughput of one slot while another slot loads and verifies                         >= 90 %     ``slot_swap`` test
 Cycles from an ACTIVATE write to the dispatch of a chunk posted after it            <= 2,000    ``slot_swap`` test
 ==================================================================================  ==========  =====================
+
+Real time for 1,536 channels sampled at 5 kHz is 52.08 cycles per new sample at 400 MHz. Chunks of 5,120 samples
+that overlap by the reference network's receptive field of 583 samples give 4,537 new samples each, which allows
+236,300 cycles per chunk, or 230.8 cycles per output frame.
 
 Dispatch is the taking of the slot reference and the issue of the first sample read. The activation target is
 measured with the descriptor posted just after the ACTIVATE write while the array runs chunks of another slot and the
