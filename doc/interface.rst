@@ -590,10 +590,10 @@ Target                                                                          
 Array busy on strided and pointwise layers, four 1,024-frame chunks of the          >= 80 %     ``perf`` test
 reference network, 200-cycle DRAM latency
 Cycles per 1,024-frame chunk of the reference network in the same run, from the     <= 236,300  ``perf`` test
-first array pass of the first chunk to the last array pass of the fourth, over four
-Interval between consecutive completions in the same run, in steady state            <= 236,300  ``perf`` test
+first array pass of the first chunk to the last array pass of the fourth
+Interval between consecutive completions in the same run, in steady state           <= 236,300  ``perf`` test
 Lane cycles per frame at beam width W                                               <= 5W + 8   Beam unit test
-Throughput of one slot while another slot loads and verifies                         >= 90 %     ``slot_swap`` test
+Throughput of one slot while another slot loads and verifies                        >= 90 %     ``slot_swap`` test
 Cycles from an ACTIVATE write to the dispatch of a chunk posted after it            <= 2,000    ``slot_swap`` test
 ==================================================================================  ==========  =====================
 
