@@ -271,6 +271,14 @@ class cgn_tb_env;
       "lanes":       test_lanes();
       "slot_cmds":   test_slot_cmds();
       "decode":      test_decode();
+      "greedy_w1":   test_greedy_w1();
+      "all_blank":   test_all_blank();
+      "repeat_split": test_repeat_split();
+      "short_chunks": test_short_chunks();
+      "retire_queued": test_retire_queued();
+      "dw_narrow":   test_dw_narrow();
+      "dw_edge":     test_dw_edge();
+      "dw_stride_reject": test_dw_stride_reject();
       "slot_churn":  test_slot_churn();
       "reg_race":    test_reg_race();
       "ring_regs":   test_ring_regs();
@@ -281,6 +289,7 @@ class cgn_tb_env;
   endtask
 
   `include "cgn_tb_tests.svh"
+  `include "cgn_tb_tests_corner.svh"
   `include "cgn_tb_tests_churn.svh"
 
 endclass
