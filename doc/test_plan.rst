@@ -199,7 +199,8 @@ counted as lines.
 -----------
 
 ``make coverage`` builds every testbench with coverage, at most two builds at a time, runs the unit tests and the
-top-level tests of the ``top`` target, merges the data and writes the report. The outputs in ``build/cov/`` are given
+top-level tests of the ``top`` target on seed 1, six runs at a time, merges the data and writes the report. Tests
+listed as known failures are left out, because a failing run writes no data. The outputs in ``build/cov/`` are given
 in the following table.
 
 ===================  ==========================================================================
