@@ -291,5 +291,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests.svh"
   `include "cgn_tb_tests_corner.svh"
   `include "cgn_tb_tests_churn.svh"
+  `include "cgn_tb_tests_regs.svh"
 
 endclass
