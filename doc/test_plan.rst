@@ -59,7 +59,8 @@ Test                    Build            Scope
 ``retire_busy``         small            RETIRE and ERASE while chunks hold references
 ``lanes``               small            Both decoder lanes in use at once
 ``reset``               small            Reset with chunks and AXI traffic in flight, then a full re-run
-``random``              small            Random descriptors, ring sizes, register writes and DRAM behaviour
+``random``              small            Random descriptors, ring sizes, register writes, DRAM behaviour and
+                                         sample read errors
 ``slot_swap``           default          Load and verify of one slot while another runs, activation latency
 ``perf``                default          Array utilization, cycles per chunk and completion interval on the reference
                                          network
@@ -86,8 +87,9 @@ Test                    Build            Scope
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
 classes with random fields and constraints, one each for descriptors, slot commands, staged register writes, ring
 sizes and DRAM behaviour. Descriptors take named distributions of chunk length (short, boundary, the slot's limit,
-any, and one above the limit), of slot (a VALID slot, any slot, a slot at or above NumSlots) and of defect (an
-unaligned address, high address bits, flags or reserved bytes set). Slot commands choose among the five commands and
+any, and one above the limit), of slot (a VALID slot, any slot, a slot at or above NumSlots), of defect (an
+unaligned address, high address bits, flags or reserved bytes set) and of bus fault (SLVERR or DECERR on one sample
+beat, which must end the chunk with BUS). Slot commands choose among the five commands and
 unknown codes, and LOAD chooses among a good image and six failing variants of it. Array sizes and payloads are set in
 ``post_randomize``, because Verilator does not solve constraints on array sizes.
 

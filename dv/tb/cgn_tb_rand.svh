@@ -42,6 +42,12 @@ typedef enum int {
 
 localparam int unsigned NumImageKinds = 7;
 
+typedef enum int {
+  FaultNone   = 0,
+  FaultSlverr = 1,
+  FaultDecerr = 2
+} cgn_fault_e;
+
 // -----------------------------------------------------------------------------
 // Descriptor
 // -----------------------------------------------------------------------------
@@ -57,9 +63,11 @@ class cgn_tb_rand_desc;
   rand cgn_len_kind_e    len_kind;
   rand cgn_addr_kind_e   addr_kind;
   rand bit        [ 2:0] pattern;
+  rand cgn_fault_e       fault;
 
   int unsigned           samples;
   int unsigned           offsets     [];
+  int unsigned           fault_beat;
 
   constraint c_pick {
     pick dist {PickLoaded := 80, PickAny := 15, PickBad := 5};
@@ -80,6 +88,8 @@ class cgn_tb_rand_desc;
 
   constraint c_pattern {pattern <= 3'd4;}
 
+  constraint c_fault {fault dist {FaultNone := 88, FaultSlverr := 6, FaultDecerr := 6};}
+
   // Chunk lengths follow the named slot's limit, which is a run-time array.
   function void post_randomize();
     int unsigned limit = (slot < 8'(num_slots)) ? slot_limit[slot] : 64;
@@ -94,10 +104,15 @@ class cgn_tb_rand_desc;
       default:     samples = $urandom_range(limit, 1);
     endcase
     if (samples == 0) samples = 1;
+    fault_beat = $urandom_range((2 * samples - 1) / 32, 0);
 
     // Byte offsets added to a misaligned address, one per address disturbed
     offsets = new[(addr_kind == AddrSampleOdd || addr_kind == AddrResultOdd) ? 1 : 0];
     foreach (offsets[i]) offsets[i] = 32'($urandom_range(31, 1));
+  endfunction
+
+  function logic [1:0] fault_resp();
+    return (fault == FaultDecerr) ? AxiRespDecerr : AxiRespSlverr;
   endfunction
 
   function void apply(ref cgn_desc_t desc);

@@ -32,7 +32,6 @@ task automatic test_random();
   cgn_tb_rand_rings rings       = new();
   cgn_tb_rand_regs  regs        = new();
   cgn_tb_rand_desc  pick        = new();
-  cgn_desc_t        descs       [$];
   int               kinds       [$] = '{0, 1, 3, 4, 5};
   int unsigned      chunks = 12;
   int unsigned      batches = 3;
@@ -55,20 +54,33 @@ task automatic test_random();
   pick.max_samples = cfg.MaxSamples;
   for (int unsigned b = 0; b < batches; b++) begin
     random_regs(regs);
-    descs.delete();
     pick.loaded_mask = '0;
     for (int unsigned s = 0; s < cfg.NumSlots; s++) begin
       pick.loaded_mask[s] = (sb.slot_state[s] == SlotValid);
       pick.slot_limit[s]  = max_samples(s);
     end
     for (int unsigned i = 0; i < chunks / batches; i++) begin
-      cgn_desc_t desc;
+      cgn_desc_t   desc;
+      cgn_tb_chunk chunk;
+      int unsigned count;
+      bit          faulty;
       if (pick.randomize() == 0) tb_fail("randomize of a descriptor");
       desc = make_desc(pick.slot, pick.samples, 32'(pick.pattern));
       pick.apply(desc);
-      descs.push_back(desc);
+
+      // A sample read error, set before the doorbell, turns a chunk that would pass into BUS.
+      faulty = (pick.fault != FaultNone) && (sb.predict_status(desc) == StatusOk);
+      if (faulty) dram.add_error(desc.sample_addr + 64'(32 * pick.fault_beat), 32, 1, 0, pick.fault_resp());
+      while (host.sq_full()) begin
+        host.wait_cycles(poll_interval);
+        poll(count);
+        host.refresh_sq_head();
+      end
+      submit(desc, chunk);
+      chunk.expect_bus = faulty;
+      poll(count);
     end
-    stream(descs);
+    drain();
   end
   final_checks();
 endtask
