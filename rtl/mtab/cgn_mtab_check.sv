@@ -60,6 +60,11 @@ module cgn_mtab_check
     return row_t'(channels);
   endfunction
 
+  // Depthwise regions keep whole words per step at every width
+  function automatic row_t word_row(row_t bytes);
+    return ((bytes + row_t'(ArrayDim - 1)) >> WordShift) << WordShift;
+  endfunction
+
   function automatic logic aligned(logic [WordShift-1:0] base_low);
     return (base_low == '0);
   endfunction
@@ -103,7 +108,6 @@ module cgn_mtab_check
       if (rec_i.dw_pad > dw_pad_limit) fields_ok = 1'b0;
       if (rec_i.kernel != 4'd1 || rec_i.stride != 3'd1) fields_ok = 1'b0;
       if (rec_i.dilation != 4'd1 || rec_i.pad != '0) fields_ok = 1'b0;
-      if (rec_i.cin < 9'(ArrayDim)) fields_ok = 1'b0;
     end
     if (rec_i.residual && rec_i.cout < 9'(ArrayDim)) fields_ok = 1'b0;
 
@@ -265,7 +269,7 @@ module cgn_mtab_check
       c_dw_base_q  <= b_dw_base_q;
       c_in_size_q  <= size_t'(b_in_row_q * b_steps_in_q);
       c_out_size_q <= size_t'(b_out_row_q * b_steps_out_q);
-      c_dw_size_q  <= size_t'(b_in_row_q * (2 * Cfg.AccDepth));
+      c_dw_size_q  <= size_t'(word_row(b_in_row_q) * (2 * Cfg.AccDepth));
     end
   end
 

@@ -1,6 +1,6 @@
 // =============================================================================
 // cgn_vpu_dw.sv
-// Depthwise convolution engine, four taps per lane per cycle
+// Depthwise convolution engine, four output steps per lane
 // =============================================================================
 
 module cgn_vpu_dw
@@ -35,21 +35,21 @@ module cgn_vpu_dw
   localparam int unsigned Dim = Cfg.ArrayDim;
   localparam int unsigned VecWidth = Dim * 8;
   localparam int unsigned ByteWidth = $clog2(Dim);
-  localparam int unsigned GroupsWidth = $clog2(256 / Dim + 1);
-  localparam int unsigned StepWidth = SampleWidth + 3;
-  localparam int unsigned Taps = 4;
-  localparam int unsigned WinBanks = 4;
+  localparam int unsigned StepWidth = 16;
+  localparam int unsigned Steps = 4;
   localparam int unsigned WinRows = 32;
-  localparam int unsigned WinSteps = WinBanks * WinRows;
+  localparam int unsigned WinSteps = Steps * WinRows;
   localparam int unsigned RowWidth = $clog2(WinRows);
   localparam int unsigned DaccWidth = 20;
   localparam int unsigned LaneStages = VpuLaneLatency;
+  localparam int unsigned SetupCycles = 4;
 
-  // Output queue covers the lane pipeline and the port turnaround
-  localparam int unsigned OutDepth = 16;
+  // Output queue covers the tap pipeline, the shift register and the lanes
+  localparam int unsigned OutDepth = 32;
   localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
 
   typedef logic signed [StepWidth-1:0] step_t;
+  typedef logic [2:0] quad_cnt_t;
 
   typedef enum logic [1:0] {
     DwIdle,
@@ -63,33 +63,17 @@ module cgn_vpu_dw
     logic [VecWidth-1:0] data;
   } out_entry_t;
 
-  // Window banks interleave input steps so that four taps of one quad always
-  // fall into four different banks, whatever the dilation.
-  function automatic logic [1:0] bank_of(step_t step, logic [1:0] zeros);
-    return 2'(step >>> zeros);
-  endfunction
-
-  function automatic logic [RowWidth-1:0] row_of(step_t step, logic [1:0] zeros);
-    logic [StepWidth-1:0] low_mask;
-    low_mask = (StepWidth'(1) << zeros) - 1'b1;
-    return RowWidth'(((step >>> (3'(zeros) + 3'd2)) << zeros) | (step & low_mask));
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Command
   // ---------------------------------------------------------------------------
-  dw_state_e                     state_q;
+  dw_state_e         state_q;
   // verilator lint_off UNUSEDSIGNAL
   // The buffer select is used at the parameter read and ctx is not needed
-  cgn_dw_cmd_t                   cmd_q;
+  cgn_dw_cmd_t       cmd_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [GroupsWidth-1:0] stride_q;
-  logic        [            1:0] zeros_q;
-  logic        [            1:0] last_quad_q;
-  step_t                         span_q;
-  step_t                         last_in_q;
-  logic                          cmd_take;
-  logic                          run_done;
+  logic        [1:0] setup_q;
+  logic              cmd_take;
+  logic              run_done;
 
   assign dw_ready_o     = (state_q == DwIdle);
   assign cmd_take       = dw_valid_i && dw_ready_o;
@@ -100,30 +84,23 @@ module cgn_vpu_dw
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q     <= DwIdle;
-      cmd_q       <= '0;
-      stride_q    <= '0;
-      zeros_q     <= '0;
-      last_quad_q <= '0;
-      span_q      <= '0;
-      last_in_q   <= '0;
+      state_q <= DwIdle;
+      cmd_q   <= '0;
+      setup_q <= '0;
     end else begin
       case (state_q)
         DwIdle: begin
           if (cmd_take) begin
             state_q <= DwSetup;
-            cmd_q <= dw_i;
-            stride_q <= GroupsWidth'((10'(dw_i.channels) + 10'(Dim - 1)) >> ByteWidth);
-            zeros_q     <= dw_i.dilation[0] ? 2'd0 : dw_i.dilation[1] ? 2'd1 :
-                           dw_i.dilation[2] ? 2'd2 : 2'd3;
-            last_quad_q <= 2'((dw_i.kernel - 4'd1) >> 2);
-            span_q <= (step_t'(dw_i.kernel) - step_t'(1)) * step_t'(dw_i.dilation);
+            cmd_q   <= dw_i;
+            setup_q <= '0;
           end
         end
         DwSetup: begin
-          last_in_q  <= step_t'(cmd_q.t0) + step_t'(cmd_q.count) - step_t'(cmd_q.pad) + span_q
-                        - step_t'(1);
-          state_q <= DwRun;
+          setup_q <= setup_q + 1'b1;
+          if (setup_q == 2'(SetupCycles - 1)) begin
+            state_q <= DwRun;
+          end
         end
         DwRun: begin
           if (run_done) begin
@@ -140,76 +117,192 @@ module cgn_vpu_dw
   end
 
   // ---------------------------------------------------------------------------
-  // Input fetch, each word of the group read once
+  // Setup chain
   // ---------------------------------------------------------------------------
-  step_t      fetch_q;
-  step_t      written_q;
-  spad_addr_t fetch_addr_q;
-  step_t      fetch_end;
-  step_t      need_low;
-  logic       fetch_want;
+  // Input steps first_q .. fill_end_q - 1 are read. Steps outside [0, t_len)
+  // are zero taps, so the range is clipped to the input on both sides.
+  logic                       packed_q;
+  logic       [          4:0] groups_q;
+  step_t                      span_q;
+  step_t                      base_q;
+  step_t                      first_q;
+  step_t                      fill_end_q;
+  step_t                      reach_q;
+  logic       [         23:0] byte_first_q;
+  logic       [         23:0] byte_end_q;
+  spad_addr_t                 word_skip_q;
+  logic       [         15:0] steps_q;
+  logic                       fetch_start;
+  spad_addr_t                 first_word;
+  logic       [         15:0] words;
+  spad_addr_t                 stride;
+  logic       [ByteWidth-1:0] first_byte;
+  logic       [  ByteWidth:0] step_bytes;
+  step_t                      end_raw;
+  logic       [          9:0] channels_up;
+  logic       [          7:0] span_full;
+
+  assign span_full   = 8'((8'(cmd_q.kernel) - 8'd1) * 8'(cmd_q.dilation));
+  assign channels_up = 10'(cmd_q.channels) + 10'(Dim - 1);
+  assign end_raw     = base_q + step_t'(cmd_q.count) + span_q;
+  assign fetch_start = (state_q == DwSetup) && (setup_q == 2'(SetupCycles - 1));
+
+  // Packed inputs read every word that holds a byte of the steps
+  always_comb begin
+    if (packed_q) begin
+      first_word = (cmd_q.in_base >> ByteWidth) + spad_addr_t'(byte_first_q >> ByteWidth);
+      words      = (steps_q == '0) ? '0
+                   : 16'(((byte_end_q - 24'd1) >> ByteWidth) - (byte_first_q >> ByteWidth)) + 16'd1;
+      stride = spad_addr_t'(1);
+      first_byte = ByteWidth'(byte_first_q);
+      step_bytes = (ByteWidth + 1)'(cmd_q.channels);
+    end else begin
+      first_word = (cmd_q.in_base >> ByteWidth) + word_skip_q + spad_addr_t'(cmd_q.group);
+      words      = steps_q;
+      stride     = spad_addr_t'(groups_q);
+      first_byte = '0;
+      step_bytes = (ByteWidth + 1)'(Dim);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packed_q     <= 1'b0;
+      groups_q     <= '0;
+      span_q       <= '0;
+      base_q       <= '0;
+      first_q      <= '0;
+      fill_end_q   <= '0;
+      byte_first_q <= '0;
+      byte_end_q   <= '0;
+      word_skip_q  <= '0;
+      steps_q      <= '0;
+    end else if (state_q == DwSetup) begin
+      case (setup_q)
+        2'd0: begin
+          packed_q <= (cmd_q.channels < 9'(Dim));
+          groups_q <= 5'(channels_up >> ByteWidth);
+          span_q <= step_t'(span_full);
+          base_q <= step_t'(cmd_q.t0) - step_t'(cmd_q.pad);
+          first_q  <= (step_t'(cmd_q.t0) < step_t'(cmd_q.pad)) ? '0
+                      : step_t'(cmd_q.t0) - step_t'(cmd_q.pad);
+        end
+        2'd1: begin
+          fill_end_q   <= (end_raw > step_t'(cmd_q.t_len)) ? step_t'(cmd_q.t_len) : end_raw;
+          byte_first_q <= 24'(first_q) * 24'(cmd_q.channels);
+          word_skip_q  <= spad_addr_t'(first_q) * spad_addr_t'(groups_q);
+        end
+        2'd2: begin
+          byte_end_q <= 24'(fill_end_q) * 24'(cmd_q.channels);
+          steps_q    <= (fill_end_q > first_q) ? 16'(fill_end_q - first_q) : '0;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Input reads and unpacking
+  // ---------------------------------------------------------------------------
+  logic                      read_valid;
+  spad_addr_t                read_addr;
+  logic                      read_take;
+  logic                      step_valid;
+  logic                      step_ready;
+  logic       [VecWidth-1:0] step_data;
+
+  cgn_vpu_dw_fetch #(
+    .Cfg(Cfg)
+  ) u_fetch (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (fetch_start),
+    .first_word_i (first_word),
+    .word_stride_i(stride),
+    .words_i      (words),
+    .steps_i      (steps_q),
+    .first_byte_i (first_byte),
+    .step_bytes_i (step_bytes),
+    .read_valid_o (read_valid),
+    .read_addr_o  (read_addr),
+    .read_take_i  (read_take),
+    .rsp_valid_i  (rsp_valid_i),
+    .rsp_rdata_i  (rsp_rdata_i),
+    .step_valid_o (step_valid),
+    .step_ready_i (step_ready),
+    .step_data_o  (step_data)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Scratchpad port, writes first
+  // ---------------------------------------------------------------------------
   logic       read_lock_q;
-  logic       read_go;
   logic       write_go;
   logic       out_valid;
   out_entry_t out_head;
 
-  // Steps outside the input are zero taps and are never fetched
-  assign fetch_end   = (last_in_q >= step_t'(cmd_q.t_len)) ? step_t'(cmd_q.t_len) - step_t'(1)
-                                                         : last_in_q;
-  assign fetch_want  = (state_q == DwRun) && (fetch_q <= fetch_end)
-                       && (fetch_q < need_low + step_t'(WinSteps));
-
-  // A read that is offered stays offered until taken, ahead of any write
-  assign req_valid_o = read_lock_q || out_valid || fetch_want;
-  assign req_we_o = !read_lock_q && out_valid;
-  assign req_addr_o = req_we_o ? out_head.addr : fetch_addr_q;
+  // A read that is offered stays offered until taken
+  assign req_valid_o = read_lock_q || out_valid || read_valid;
+  assign req_we_o    = !read_lock_q && out_valid;
+  assign req_addr_o  = req_we_o ? out_head.addr : read_addr;
   assign req_wdata_o = out_head.data;
-  assign read_go = req_valid_o && req_ready_i && !req_we_o;
-  assign write_go = req_valid_o && req_ready_i && req_we_o;
+  assign read_take   = req_valid_o && req_ready_i && !req_we_o;
+  assign write_go    = req_valid_o && req_ready_i && req_we_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fetch_q      <= '0;
-      written_q    <= '0;
-      fetch_addr_q <= '0;
-      read_lock_q  <= 1'b0;
+      read_lock_q <= 1'b0;
     end else begin
-      if (state_q == DwSetup) begin
-        fetch_q      <= (step_t'(cmd_q.t0) < step_t'(cmd_q.pad)) ? '0
-                        : step_t'(cmd_q.t0) - step_t'(cmd_q.pad);
-        written_q    <= (step_t'(cmd_q.t0) < step_t'(cmd_q.pad)) ? '0
-                        : step_t'(cmd_q.t0) - step_t'(cmd_q.pad);
-        fetch_addr_q <= (cmd_q.in_base >> ByteWidth) + spad_addr_t'(cmd_q.group)
-                        + ((step_t'(cmd_q.t0) < step_t'(cmd_q.pad)) ? '0
-                           : (spad_addr_t'(cmd_q.t0) - spad_addr_t'(cmd_q.pad))
-                             * spad_addr_t'(stride_q));
-      end else begin
-        if (read_go) begin
-          fetch_q      <= fetch_q + step_t'(1);
-          fetch_addr_q <= fetch_addr_q + spad_addr_t'(stride_q);
-        end
-        if (rsp_valid_i) begin
-          written_q <= written_q + step_t'(1);
-        end
-      end
       read_lock_q <= req_valid_o && !req_ready_i && !req_we_o;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Window
+  // Window, four banks by step modulo four
   // ---------------------------------------------------------------------------
-  logic [         1:0] win_wr_bank;
-  logic [RowWidth-1:0] win_wr_row;
-  logic [WinBanks-1:0] win_rd_en;
-  logic [RowWidth-1:0] win_rd_row  [WinBanks];
-  logic [VecWidth-1:0] win_data    [WinBanks];
+  step_t                unpack_step_q;
+  step_t                written_q;
+  logic                 win_we_q;
+  step_t                win_step_q;
+  logic  [VecWidth-1:0] win_wdata_q;
+  step_t                quad_base_q;
+  logic  [   Steps-1:0] win_rd_en;
+  logic  [RowWidth-1:0] win_rd_row    [Steps];
+  logic  [VecWidth-1:0] win_data      [Steps];
 
-  assign win_wr_bank = bank_of(written_q, zeros_q);
-  assign win_wr_row  = row_of(written_q, zeros_q);
+  assign step_ready = (state_q == DwRun) && (unpack_step_q < quad_base_q + step_t'(WinSteps));
 
-  for (genvar bank = 0; bank < WinBanks; bank++) begin : g_win
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unpack_step_q <= '0;
+      written_q     <= '0;
+      win_we_q      <= 1'b0;
+      win_step_q    <= '0;
+    end else begin
+      if (fetch_start) begin
+        unpack_step_q <= first_q;
+        written_q     <= first_q;
+      end else begin
+        if (step_valid && step_ready) begin
+          unpack_step_q <= unpack_step_q + step_t'(1);
+        end
+        if (win_we_q) begin
+          written_q <= written_q + step_t'(1);
+        end
+      end
+      win_we_q   <= step_valid && step_ready;
+      win_step_q <= unpack_step_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (step_valid && step_ready) begin
+      win_wdata_q <= step_data;
+    end
+  end
+
+  for (genvar bank = 0; bank < Steps; bank++) begin : g_win
     cgn_ram_1r1w #(
       .Width(VecWidth),
       .Depth(WinRows)
@@ -218,173 +311,223 @@ module cgn_vpu_dw
       .rd_en_i  (win_rd_en[bank]),
       .rd_addr_i(win_rd_row[bank]),
       .rd_data_o(win_data[bank]),
-      .wr_en_i  (rsp_valid_i && (win_wr_bank == 2'(bank))),
-      .wr_addr_i(win_wr_row),
-      .wr_data_i(rsp_rdata_i)
+      .wr_en_i  (win_we_q && (win_step_q[1:0] == 2'(bank))),
+      .wr_addr_i(win_step_q[2+:RowWidth]),
+      .wr_data_i(win_wdata_q)
     );
   end
 
   // ---------------------------------------------------------------------------
-  // Tap walk, one quad of taps per cycle
+  // Tap walk, one tap of four output steps per cycle
   // ---------------------------------------------------------------------------
-  logic  [            9:0] out_index_q;
-  logic  [            1:0] quad_q;
-  step_t                   out_low_q;
-  logic  [OutCntWidth-1:0] reserved_q;
-  logic                    out_start;
-  logic                    quad_go;
-  logic                    quad_last;
-  step_t                   tap_step    [Taps];
-  logic  [       Taps-1:0] tap_live;
-  logic  [            1:0] tap_bank    [Taps];
-  logic                    out_pop;
+  logic      [           10:0] out_index_q;
+  logic                        active_q;
+  logic      [            3:0] tap_q;
+  step_t                       tap_step_q;
+  step_t                       reach_end;
+  logic      [            1:0] gap_q;
+  logic      [OutCntWidth-1:0] reserved_q;
+  quad_cnt_t                   quad_real;
+  logic                        quad_start;
+  logic                        issue;
+  logic      [            3:0] issue_tap;
+  step_t                       issue_step;
+  logic                        issue_last;
+  logic      [      Steps-1:0] issue_mask;
+  logic                        out_pop;
 
-  // An output step starts once its last tap is in the window and its word has room
-  assign need_low = out_low_q;
-  assign out_start = (state_q == DwRun) && (quad_q == '0) && (out_index_q < cmd_q.count)
-                     && (reserved_q < OutCntWidth'(OutDepth))
-                     && (((out_low_q + span_q) < written_q) || (fetch_end < written_q));
-  assign quad_go = out_start || (quad_q != '0);
-  assign quad_last = quad_go && (quad_q == last_quad_q);
-  assign run_done = (state_q == DwRun) && (out_index_q == cmd_q.count) && (quad_q == '0);
+  // A quad starts once every input step of its outputs is in the window,
+  // at least four cycles after the quad before it, and with room for its words.
+  assign quad_real  = ((11'(cmd_q.count) - out_index_q) > 11'(Steps)) ? quad_cnt_t'(Steps)
+                      : quad_cnt_t'(11'(cmd_q.count) - out_index_q);
+  assign reach_end = (reach_q > fill_end_q) ? fill_end_q : reach_q;
+  assign quad_start = (state_q == DwRun) && !active_q && (out_index_q < 11'(cmd_q.count))
+                      && (gap_q == '0) && (written_q >= reach_end)
+                      && (reserved_q + OutCntWidth'(quad_real) <= OutCntWidth'(OutDepth));
+  assign issue = active_q || quad_start;
+  assign issue_tap = active_q ? tap_q : '0;
+  assign issue_step = active_q ? tap_step_q : quad_base_q;
+  assign issue_last = issue && (issue_tap == cmd_q.kernel - 4'd1);
+  assign run_done = (state_q == DwRun) && !active_q && (out_index_q >= 11'(cmd_q.count));
 
-  for (genvar tap = 0; tap < Taps; tap++) begin : g_tap
-    logic [3:0] index;
+  for (genvar step = 0; step < Steps; step++) begin : g_mask
+    step_t sample;
 
-    assign index = {quad_q, 2'(tap)};
-    assign tap_step[tap] = out_low_q + step_t'(index * cmd_q.dilation);
-    assign tap_live[tap] = quad_go && (index < cmd_q.kernel) && (tap_step[tap] >= 0)
-                           && (tap_step[tap] < step_t'(cmd_q.t_len));
-    assign tap_bank[tap] = bank_of(tap_step[tap], zeros_q);
+    assign sample           = issue_step + step_t'(step);
+    assign issue_mask[step] = (sample >= 0) && (sample < step_t'(cmd_q.t_len));
   end
 
-  always_comb begin
-    for (int bank = 0; bank < WinBanks; bank++) begin
-      win_rd_en[bank]  = 1'b0;
-      win_rd_row[bank] = '0;
-      for (int tap = 0; tap < Taps; tap++) begin
-        if (tap_live[tap] && (tap_bank[tap] == 2'(bank))) begin
-          win_rd_en[bank]  = 1'b1;
-          win_rd_row[bank] = row_of(tap_step[tap], zeros_q);
-        end
-      end
-    end
+  // Bank b holds the one step of s .. s + 3 congruent to b modulo four
+  for (genvar bank = 0; bank < Steps; bank++) begin : g_row
+    assign win_rd_en[bank]  = issue;
+    assign win_rd_row[bank] = RowWidth'((issue_step + step_t'(Steps - 1 - bank)) >>> 2);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_index_q <= '0;
-      quad_q      <= '0;
-      out_low_q   <= '0;
+      active_q    <= 1'b0;
+      tap_q       <= '0;
+      tap_step_q  <= '0;
+      quad_base_q <= '0;
+      reach_q     <= '0;
+      gap_q       <= '0;
     end else if (state_q == DwSetup) begin
       out_index_q <= '0;
-      quad_q      <= '0;
-      out_low_q   <= step_t'(cmd_q.t0) - step_t'(cmd_q.pad);
-    end else if (quad_go) begin
-      if (quad_last) begin
-        quad_q      <= '0;
-        out_index_q <= out_index_q + 1'b1;
-        out_low_q   <= out_low_q + step_t'(1);
-      end else begin
-        quad_q <= quad_q + 1'b1;
+      active_q    <= 1'b0;
+      gap_q       <= '0;
+      quad_base_q <= base_q;
+      reach_q     <= base_q + span_q + step_t'(Steps);
+    end else begin
+      if (quad_start) begin
+        gap_q <= 2'(Steps - 1);
+      end else if (gap_q != '0) begin
+        gap_q <= gap_q - 1'b1;
+      end
+      if (issue) begin
+        active_q   <= !issue_last;
+        tap_q      <= issue_tap + 4'd1;
+        tap_step_q <= issue_step + step_t'(cmd_q.dilation);
+      end
+      if (issue_last) begin
+        out_index_q <= out_index_q + 11'(Steps);
+        quad_base_q <= quad_base_q + step_t'(Steps);
+        reach_q     <= reach_q + step_t'(Steps);
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Multiply and accumulate
+  // Tap pipeline: window read, operand select, multiply, accumulate
   // ---------------------------------------------------------------------------
-  logic                        read_valid_q;
-  logic                        read_first_q;
-  logic                        read_last_q;
-  logic        [          1:0] read_quad_q;
-  logic        [     Taps-1:0] read_live_q;
-  logic        [          1:0] read_bank_q  [Taps];
-  logic                        prod_valid_q;
-  logic                        prod_first_q;
-  logic                        prod_last_q;
-  logic signed [         15:0] product_q    [ Dim] [Taps];
-  logic signed [DaccWidth-1:0] dacc_q       [ Dim];
-  logic                        dacc_valid_q;
+  logic                     read_valid_q;
+  logic                     read_first_q;
+  logic                     read_last_q;
+  logic      [         1:0] read_rot_q;
+  logic      [         3:0] read_tap_q;
+  logic      [   Steps-1:0] read_mask_q;
+  quad_cnt_t                read_real_q;
+  quad_cnt_t                real_q;
+  logic                     oper_valid_q;
+  logic                     oper_first_q;
+  logic                     oper_last_q;
+  logic      [   Steps-1:0] oper_mask_q;
+  quad_cnt_t                oper_real_q;
+  logic      [VecWidth-1:0] oper_x_q     [Steps];
+  logic      [VecWidth-1:0] oper_w_q;
+  logic                     prod_valid_q;
+  logic                     prod_first_q;
+  logic                     prod_last_q;
+  quad_cnt_t                prod_real_q;
 
+  // The real count of a quad is latched at its start and rides along
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      real_q       <= '0;
       read_valid_q <= 1'b0;
       read_first_q <= 1'b0;
       read_last_q  <= 1'b0;
-      read_quad_q  <= '0;
-      read_live_q  <= '0;
+      read_rot_q   <= '0;
+      read_tap_q   <= '0;
+      read_mask_q  <= '0;
+      read_real_q  <= '0;
+      oper_valid_q <= 1'b0;
+      oper_first_q <= 1'b0;
+      oper_last_q  <= 1'b0;
+      oper_mask_q  <= '0;
+      oper_real_q  <= '0;
       prod_valid_q <= 1'b0;
       prod_first_q <= 1'b0;
       prod_last_q  <= 1'b0;
-      dacc_valid_q <= 1'b0;
-      for (int tap = 0; tap < Taps; tap++) begin
-        read_bank_q[tap] <= '0;
-      end
+      prod_real_q  <= '0;
     end else begin
-      read_valid_q <= quad_go;
-      read_first_q <= out_start;
-      read_last_q  <= quad_last;
-      read_quad_q  <= quad_q;
-      read_live_q  <= tap_live;
-      for (int tap = 0; tap < Taps; tap++) begin
-        read_bank_q[tap] <= tap_bank[tap];
+      if (quad_start) begin
+        real_q <= quad_real;
       end
-      prod_valid_q <= read_valid_q;
-      prod_first_q <= read_first_q;
-      prod_last_q  <= read_last_q;
-      dacc_valid_q <= prod_valid_q && prod_last_q;
+      read_valid_q <= issue;
+      read_first_q <= quad_start;
+      read_last_q  <= issue_last;
+      read_rot_q   <= issue_step[1:0];
+      read_tap_q   <= issue_tap;
+      read_mask_q  <= issue_mask;
+      read_real_q  <= quad_start ? quad_real : real_q;
+      oper_valid_q <= read_valid_q;
+      oper_first_q <= read_first_q;
+      oper_last_q  <= read_last_q;
+      oper_mask_q  <= read_mask_q;
+      oper_real_q  <= read_real_q;
+      prod_valid_q <= oper_valid_q;
+      prod_first_q <= oper_first_q;
+      prod_last_q  <= oper_last_q;
+      prod_real_q  <= oper_real_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int lane = 0; lane < Dim; lane++) begin
-      for (int tap = 0; tap < Taps; tap++) begin
-        product_q[lane][tap] <= read_live_q[tap] ? $signed(win_data[read_bank_q[tap]][8*lane+:8]) *
-          $signed(prm_weight_i[128*lane+8*{read_quad_q, 2'(tap)}+:8]) : 16'sd0;
+    if (read_valid_q) begin
+      for (int step = 0; step < Steps; step++) begin
+        oper_x_q[step] <= win_data[2'(read_rot_q+2'(step))];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prod_valid_q) begin
       for (int lane = 0; lane < Dim; lane++) begin
-        dacc_q[lane] <= (prod_first_q ? '0 : dacc_q[lane])
-                        + DaccWidth'(product_q[lane][0]) + DaccWidth'(product_q[lane][1])
-                        + DaccWidth'(product_q[lane][2]) + DaccWidth'(product_q[lane][3]);
+        oper_w_q[8*lane+:8] <= prm_weight_i[128*lane+8*read_tap_q+:8];
       end
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Requantization
+  // Lanes
   // ---------------------------------------------------------------------------
-  logic       [VecWidth-1:0] lane_value;
+  logic [         2:0] shift_left_q;
+  logic                shift_out;
+  logic [VecWidth-1:0] lane_value;
+
+  assign shift_out = (shift_left_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shift_left_q <= '0;
+    end else if (prod_valid_q && prod_last_q) begin
+      shift_left_q <= prod_real_q;
+    end else if (shift_out) begin
+      shift_left_q <= shift_left_q - 1'b1;
+    end
+  end
+
+  for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
+    logic [Steps*8-1:0] x;
+
+    for (genvar step = 0; step < Steps; step++) begin : g_x
+      assign x[8*step+:8] = oper_x_q[step][8*lane+:8];
+    end
+
+    cgn_vpu_dw_lane #(
+      .Steps    (Steps),
+      .DaccWidth(DaccWidth)
+    ) u_lane (
+      .clk_i      (clk_i),
+      .mul_en_i   (oper_valid_q),
+      .mask_i     (oper_mask_q),
+      .x_i        (x),
+      .weight_i   (oper_w_q[8*lane+:8]),
+      .acc_en_i   (prod_valid_q),
+      .acc_first_i(prod_first_q),
+      .acc_last_i (prod_last_q),
+      .shift_i    (shift_out),
+      .bias_i     (prm_bias_i[32*lane+:32]),
+      .mult_i     (prm_mult_i[16*lane+:16]),
+      .rq_shift_i (prm_shift_i[6*lane+:6]),
+      .value_o    (lane_value[8*lane+:8])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output words
+  // ---------------------------------------------------------------------------
   logic                      emit_valid_q[1:LaneStages];
   spad_addr_t                emit_addr_q [1:LaneStages];
   spad_addr_t                out_addr_q;
-
-  for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
-    // verilator lint_off UNUSEDSIGNAL
-    // Depthwise results never leave as logits
-    logic [15:0] logit;
-    // verilator lint_on UNUSEDSIGNAL
-
-    cgn_vpu_lane u_lane (
-      .clk_i     (clk_i),
-      .acc_i     (32'(dacc_q[lane])),
-      .bias_i    (prm_bias_i[32*lane+:32]),
-      .mult_i    (prm_mult_i[16*lane+:16]),
-      .shift_i   (prm_shift_i[6*lane+:6]),
-      .relu_i    (1'b0),
-      .table_en_i(1'b0),
-      .table_i   ('0),
-      .residual_i(1'b0),
-      .res_i     (8'sd0),
-      .value_o   (lane_value[8*lane+:8]),
-      .logit_o   (logit)
-    );
-  end
+  out_entry_t                push_entry;
+  logic       [VecWidth-1:0] masked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,10 +539,10 @@ module cgn_vpu_dw
     end else begin
       if (state_q == DwSetup) begin
         out_addr_q <= (cmd_q.out_base >> ByteWidth) + spad_addr_t'(cmd_q.group);
-      end else if (dacc_valid_q) begin
-        out_addr_q <= out_addr_q + spad_addr_t'(stride_q);
+      end else if (shift_out) begin
+        out_addr_q <= out_addr_q + spad_addr_t'(groups_q);
       end
-      emit_valid_q[1] <= dacc_valid_q;
+      emit_valid_q[1] <= shift_out;
       emit_addr_q[1]  <= out_addr_q;
       for (int stage = 2; stage <= LaneStages; stage++) begin
         emit_valid_q[stage] <= emit_valid_q[stage-1];
@@ -408,13 +551,7 @@ module cgn_vpu_dw
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Output words
-  // ---------------------------------------------------------------------------
-  out_entry_t                push_entry;
-  logic       [VecWidth-1:0] masked;
-
-  for (genvar lane = 0; lane < Dim; lane++) begin : g_mask
+  for (genvar lane = 0; lane < Dim; lane++) begin : g_pad
     logic [8:0] channel;
 
     assign channel           = 9'(lane) + 9'({cmd_q.group, ByteWidth'(0)});
@@ -431,7 +568,7 @@ module cgn_vpu_dw
     .rst_ni     (rst_ni),
     .in_valid_i (emit_valid_q[LaneStages]),
     // verilator lint_off PINCONNECTEMPTY
-    // Credits taken when an output step starts guarantee room
+    // Credits taken when a quad starts guarantee room
     .in_ready_o (),
     .count_o    (),
     // verilator lint_on PINCONNECTEMPTY
@@ -448,8 +585,9 @@ module cgn_vpu_dw
       reserved_q <= '0;
       dw_done_o  <= 1'b0;
     end else begin
-      reserved_q <= reserved_q + OutCntWidth'(out_start) - OutCntWidth'(out_pop);
-      dw_done_o  <= (state_q == DwDrain) && (reserved_q == '0) && !dw_done_o;
+      reserved_q <= reserved_q + (quad_start ? OutCntWidth'(quad_real) : '0)
+                    - OutCntWidth'(out_pop);
+      dw_done_o <= (state_q == DwDrain) && (reserved_q == '0) && !dw_done_o;
     end
   end
 
@@ -465,23 +603,27 @@ module cgn_vpu_dw
     req_addr_o
   ));
 
-  a_wide_input :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_take |-> (dw_i.channels >= 9'(Dim)));
-
   a_kernel_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cmd_take |-> (dw_i.kernel != '0) && (dw_i.dilation != '0));
+    cmd_take |-> (dw_i.kernel != '0) && (dw_i.dilation != '0) && (dw_i.channels != '0));
 
-  // Formal form: a fetched step never overwrites a window row still needed
+  a_quad_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prod_valid_q && prod_last_q |-> (shift_left_q <= 3'd1));
+
+  // Formal form: a step never lands on a window row still to be read
   a_window_room :
   assert property (@(posedge clk_i)
-    !rst_ni || (state_q != DwRun) || (fetch_q <= out_low_q + step_t'(WinSteps)));
+    !rst_ni || !win_we_q || (win_step_q < quad_base_q + step_t'(WinSteps)));
 
-  a_written_order :
-  assert property (@(posedge clk_i) !rst_ni || (state_q != DwRun) || (written_q <= fetch_q));
+  a_window_order :
+  assert property (@(posedge clk_i) !rst_ni || (state_q != DwRun) || (written_q <= unpack_step_q));
 
   a_reserved_bound :
   assert property (@(posedge clk_i) !rst_ni || (reserved_q <= OutCntWidth'(OutDepth)));
+
+  a_no_response_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> busy_o);
 `endif
 
 endmodule

@@ -247,7 +247,6 @@ module tb_cgn_mtab;
         if (dk < 1 || dk > 15 || dd < 1 || dd > 8) ok = 1'b0;
         if (rec.dw_pad > (dk - 1) * dd) ok = 1'b0;
         if (k != 1 || s != 1 || d != 1 || p != 0) ok = 1'b0;
-        if (cin < Dim) ok = 1'b0;
       end
       if (rec.residual && cout < Dim) ok = 1'b0;
       if (s < 1) s = 1;
@@ -269,7 +268,7 @@ module tb_cgn_mtab;
       end
       if (rec.op == 1) begin
         if (rec.dw_base % Dim != 0) ok = 1'b0;
-        if (rec.dw_base + 2 * Cfg.AccDepth * row_bytes(cin) > StagingBase) ok = 1'b0;
+        if (rec.dw_base + 2 * Cfg.AccDepth * row_bytes((cin + Dim - 1) / Dim * Dim) > StagingBase) ok = 1'b0;
       end
       prev_cout = cout;
       steps_in  = steps_out;

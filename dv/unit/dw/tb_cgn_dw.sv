@@ -1,0 +1,83 @@
+// =============================================================================
+// tb_cgn_dw.sv
+// Depthwise engine testbench at both lane counts
+// =============================================================================
+
+module tb_cgn_dw;
+  import cgn_pkg::*;
+
+  localparam longint WatchdogCycles = 4_000_000;
+
+  logic clk;
+  logic rst_n;
+  logic done_small;
+  logic done_large;
+  int   passed_small;
+  int   failed_small;
+  int   passed_large;
+  int   failed_large;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  initial begin
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Lane counts
+  // ---------------------------------------------------------------------------
+  tb_cgn_dw_env #(
+    .Cfg         (CgnPnrCfg),
+    .RandomLayers(40)
+  ) u_small (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .done_o  (done_small),
+    .passed_o(passed_small),
+    .failed_o(failed_small)
+  );
+
+  tb_cgn_dw_env #(
+    .Cfg         (CgnDefaultCfg),
+    .RandomLayers(16)
+  ) u_large (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .done_o  (done_large),
+    .passed_o(passed_large),
+    .failed_o(failed_large)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Watchdog and summary
+  // ---------------------------------------------------------------------------
+  longint cycles;
+
+  // Done flags are only looked at once reset has been released
+  initial begin
+    cycles = 0;
+    @(posedge rst_n);
+    @(posedge clk);
+    while (!(done_small && done_large)) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WatchdogCycles) begin
+        $display("%0d passed, %0d failed", passed_small + passed_large,
+                 failed_small + failed_large + 1);
+        $fatal(1, "watchdog: no completion after %0d cycles", cycles);
+      end
+    end
+    @(posedge clk);
+    $display("%0d passed, %0d failed", passed_small + passed_large, failed_small + failed_large);
+    if ((failed_small + failed_large > 0) || (passed_small == 0) || (passed_large == 0)) begin
+      $fatal(1, "mismatches found or nothing checked");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,544 @@
+// =============================================================================
+// tb_cgn_dw_env.sv
+// Depthwise engine stimulus, reference and rate checks
+// =============================================================================
+
+module tb_cgn_dw_env
+  import cgn_pkg::*;
+#(
+  parameter cgn_cfg_t    Cfg          = CgnDefaultCfg,
+  parameter int unsigned RandomLayers = 40
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic done_o,
+  output int   passed_o,
+  output int   failed_o
+);
+
+  localparam int unsigned Dim = Cfg.ArrayDim;
+  localparam int unsigned VecWidth = Dim * 8;
+  localparam int unsigned GroupBits = 4;
+
+  // Overhead stated in the interface specification, measured with the
+  // fixed two-cycle read latency of the rate phase
+  localparam int unsigned FixedOverhead = 22;
+
+  typedef logic [VecWidth-1:0] vec_t;
+
+  // ---------------------------------------------------------------------------
+  // DUT
+  // ---------------------------------------------------------------------------
+  logic                        dw_valid;
+  cgn_dw_cmd_t                 dw;
+  logic                        dw_ready;
+  logic                        dw_done;
+  logic                        busy;
+  logic                        prm_rd_en;
+  logic                        prm_rd_pbuf;
+  logic        [GroupBits-1:0] prm_rd_group;
+  logic        [   Dim*32-1:0] prm_bias;
+  logic        [   Dim*16-1:0] prm_mult;
+  logic        [    Dim*6-1:0] prm_shift;
+  logic        [  Dim*128-1:0] prm_weight;
+  logic                        req_valid;
+  logic                        req_ready;
+  logic                        req_we;
+  spad_addr_t                  req_addr;
+  vec_t                        req_wdata;
+  logic                        rsp_valid;
+  vec_t                        rsp_rdata;
+
+  cgn_vpu_dw #(
+    .Cfg      (Cfg),
+    .GroupBits(GroupBits)
+  ) u_dut (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .dw_valid_i    (dw_valid),
+    .dw_i          (dw),
+    .dw_ready_o    (dw_ready),
+    .dw_done_o     (dw_done),
+    .busy_o        (busy),
+    .prm_rd_en_o   (prm_rd_en),
+    .prm_rd_pbuf_o (prm_rd_pbuf),
+    .prm_rd_group_o(prm_rd_group),
+    .prm_bias_i    (prm_bias),
+    .prm_mult_i    (prm_mult),
+    .prm_shift_i   (prm_shift),
+    .prm_weight_i  (prm_weight),
+    .req_valid_o   (req_valid),
+    .req_ready_i   (req_ready),
+    .req_we_o      (req_we),
+    .req_addr_o    (req_addr),
+    .req_wdata_o   (req_wdata),
+    .rsp_valid_i   (rsp_valid),
+    .rsp_rdata_i   (rsp_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Reference arithmetic
+  // ---------------------------------------------------------------------------
+  function automatic longint rhaz(longint p, int k);
+    longint half;
+    if (k == 0) begin
+      return p;
+    end
+    half = longint'(1) << (k - 1);
+    if (p >= 0) begin
+      return (p + half) >>> k;
+    end
+    return -((-p + half) >>> k);
+  endfunction
+
+  function automatic longint clamp(longint value, longint low, longint high);
+    if (value < low) begin
+      return low;
+    end else if (value > high) begin
+      return high;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [7:0] mix(int unsigned a, int unsigned b, int unsigned c);
+    int unsigned h;
+    h = (a * 32'h9E37_79B1) ^ (b * 32'h85EB_CA77) ^ (c * 32'hC2B2_AE3D);
+    h = h ^ (h >> 15);
+    h = h * 32'h2C1B_3C6D;
+    h = h ^ (h >> 12);
+    return h[7:0];
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Layers: one input map and one parameter set each
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int channels;
+    int t_len;
+    int kernel;
+    int dilation;
+    int pad;
+    int in_base;
+    int seed;
+    bit pbuf;
+    int weight[256][15];
+    int bias[256];
+    int mult[256];
+    int shift[256];
+  } layer_t;
+
+  typedef struct {
+    cgn_dw_cmd_t cmd;
+    int          layer;
+    bit          timed;
+    int          expected_cycles;
+    int          rate_cycles;
+  } job_t;
+
+  layer_t layers        [$];
+  job_t   jobs          [$];
+  vec_t   expect_word   [int][$];
+  int     expect_count;
+  int     next_out_word;
+
+  localparam int SpadWords = (1 << SpadAddrWidth) / Dim;
+
+  function automatic int row_bytes(int channels);
+    return ((channels + Dim - 1) / Dim) * Dim;
+  endfunction
+
+  function automatic int map_bytes(int channels, int t_len);
+    return (channels < Dim) ? channels * t_len : row_bytes(channels) * t_len;
+  endfunction
+
+  // Input value of a layer; bytes outside the map are arbitrary
+  function automatic logic [7:0] in_value(int layer, int t, int i);
+    return mix(layers[layer].seed, t, i);
+  endfunction
+
+  function automatic vec_t read_word(int layer, int addr);
+    vec_t word;
+    int   offset;
+    int   t;
+    int   i;
+    int   channels;
+    channels = layers[layer].channels;
+    for (int b = 0; b < Dim; b++) begin
+      offset = addr * Dim + b - layers[layer].in_base;
+      if ((offset >= 0) && (offset < map_bytes(channels, layers[layer].t_len))) begin
+        if (channels < Dim) begin
+          t = offset / channels;
+          i = offset % channels;
+        end else begin
+          t = offset / row_bytes(channels);
+          i = offset % row_bytes(channels);
+        end
+        word[8*b+:8] = (i < channels) ? in_value(layer, t, i) : 8'h00;
+      end else begin
+        word[8*b+:8] = mix(32'hDEAD, addr, b);
+      end
+    end
+    return word;
+  endfunction
+
+  function automatic int pick_channels();
+    int kind = $urandom_range(9);
+    case (kind)
+      0:       return 1;
+      1:       return 7;
+      2:       return 16;
+      3:       return 63;
+      4:       return 64;
+      5:       return 100;
+      6:       return 200;
+      7:       return 256;
+      8:       return Dim - 1;
+      default: return $urandom_range(256, 1);
+    endcase
+  endfunction
+
+  task automatic new_layer(int channels, int t_len, int kernel, int dilation, int pad);
+    layer_t layer;
+    int     kind;
+    layer.channels = channels;
+    layer.t_len    = t_len;
+    layer.kernel   = kernel;
+    layer.dilation = dilation;
+    layer.pad      = pad;
+    layer.seed     = int'($urandom);
+    layer.pbuf     = 1'($urandom);
+    layer.in_base  = $urandom_range(SpadWords / 2 - map_bytes(channels, t_len) / Dim - 2) * Dim;
+    for (int c = 0; c < 256; c++) begin
+      kind = $urandom_range(3);
+      for (int j = 0; j < 15; j++) begin
+        layer.weight[c][j] = int'($signed(8'($urandom)));
+      end
+      case (kind)
+        0: begin
+          // ties at every shift
+          layer.bias[c]  = 0;
+          layer.mult[c]  = 1;
+          layer.shift[c] = $urandom_range(12, 1);
+        end
+        1: begin
+          // full range, mostly saturating
+          layer.bias[c]  = int'($urandom);
+          layer.mult[c]  = $urandom_range(65535);
+          layer.shift[c] = $urandom_range(63);
+        end
+        default: begin
+          // results spread over the int8 range
+          layer.bias[c]  = $urandom_range(4000) - 2000;
+          layer.mult[c]  = $urandom_range(65535, 1);
+          layer.shift[c] = $urandom_range(26, 16);
+        end
+      endcase
+    end
+    layers.push_back(layer);
+  endtask
+
+  // Output words of one command, from the depthwise formula
+  task automatic add_command(int layer, int t0, int count, int group, bit timed);
+    job_t   job;
+    layer_t l;
+    int     out_word;
+    int     groups;
+    longint dacc;
+    longint q;
+    int     s;
+    int     c;
+    vec_t   word;
+
+    l      = layers[layer];
+    groups = (l.channels + Dim - 1) / Dim;
+    if (next_out_word + count * groups + 1 > SpadWords) begin
+      next_out_word = SpadWords / 2;
+    end
+    out_word = next_out_word;
+    next_out_word += count * groups + 1;
+
+    job.cmd             = '0;
+    job.cmd.in_base     = spad_addr_t'(l.in_base);
+    job.cmd.out_base    = spad_addr_t'(out_word * Dim);
+    job.cmd.channels    = 9'(l.channels);
+    job.cmd.kernel      = 4'(l.kernel);
+    job.cmd.dilation    = 4'(l.dilation);
+    job.cmd.pad         = 8'(l.pad);
+    job.cmd.t_len       = SampleWidth'(l.t_len);
+    job.cmd.t0          = SampleWidth'(t0);
+    job.cmd.count       = 10'(count);
+    job.cmd.group       = 4'(group);
+    job.cmd.pbuf        = l.pbuf;
+    job.cmd.ctx         = 4'($urandom);
+    job.layer           = layer;
+    job.timed           = timed;
+    job.rate_cycles     = ((count + 3) / 4) * ((l.kernel > 4) ? l.kernel : 4);
+    job.expected_cycles = job.rate_cycles + FixedOverhead;
+    jobs.push_back(job);
+
+    for (int i = 0; i < count; i++) begin
+      for (int lane = 0; lane < Dim; lane++) begin
+        c    = group * Dim + lane;
+        dacc = 0;
+        if (c < l.channels) begin
+          for (int j = 0; j < l.kernel; j++) begin
+            s = t0 + i + j * l.dilation - l.pad;
+            if ((s >= 0) && (s < l.t_len)) begin
+              dacc += longint'(l.weight[c][j]) * longint'($signed(in_value(layer, s, c)));
+            end
+          end
+          q = rhaz((dacc + longint'(l.bias[c])) * longint'(l.mult[c]), l.shift[c]);
+          word[8*lane+:8] = 8'(clamp(q, -128, 127));
+        end else begin
+          word[8*lane+:8] = 8'h00;
+        end
+      end
+      expect_word[out_word+i*groups+group].push_back(word);
+      expect_count++;
+    end
+  endtask
+
+  // Every group of every time block of a layer
+  task automatic add_layer_blocks(int layer, int block_len);
+    int groups = (layers[layer].channels + Dim - 1) / Dim;
+    int t_len = layers[layer].t_len;
+    for (int t0 = 0; t0 < t_len; t0 += block_len) begin
+      for (int g = 0; g < groups; g++) begin
+        add_command(layer, t0, (t_len - t0 < block_len) ? t_len - t0 : block_len, g, 1'b0);
+      end
+    end
+  endtask
+
+  int rate_start;
+
+  task automatic build();
+    int k;
+    int d;
+    int t_len;
+
+    // every kernel and dilation, halos at both edges
+    for (k = 1; k <= 15; k++) begin
+      for (d = 1; d <= 8; d++) begin
+        t_len = $urandom_range(48, 1);
+        new_layer(($urandom_range(1) != 0) ? Dim : $urandom_range(Dim - 1, 1), t_len, k, d,
+                  $urandom_range((k - 1) * d));
+        add_layer_blocks(layers.size() - 1, (t_len > 16) ? $urandom_range(t_len, 1) : t_len);
+      end
+    end
+    // random layers
+    for (int n = 0; n < RandomLayers; n++) begin
+      int channels = pick_channels();
+      k     = $urandom_range(15, 1);
+      d     = $urandom_range(8, 1);
+      t_len = ($urandom_range(3) == 0) ? $urandom_range(8, 1) : $urandom_range(700, 9);
+      new_layer(channels, t_len, k, d, $urandom_range((k - 1) * d));
+      add_layer_blocks(layers.size() - 1, $urandom_range(512, 1));
+    end
+
+    // rate phase: one wide group and one packed map, long blocks away from the edges
+    rate_start = jobs.size();
+    for (k = 1; k <= 15; k++) begin
+      new_layer(Dim, 1200, k, 8, ((k - 1) * 8) / 2);
+      add_command(layers.size() - 1, 300, 512, 0, 1'b1);
+      new_layer(Dim / 4, 1200, k, 8, ((k - 1) * 8) / 2);
+      add_command(layers.size() - 1, 300, 512, 0, 1'b1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+  // ---------------------------------------------------------------------------
+  /* verilator lint_off BLKSEQ */
+  int          next_job;
+  int          dw_job;
+  int          running;
+  int          jobs_done;
+  longint      cycle;
+  longint      take_cycle;
+  bit          built;
+  int unsigned stall_cmd;
+  int unsigned stall_port;
+  int          latency_max;
+  spad_addr_t  pending       [$];
+  longint      due           [$];
+  int          result_passed;
+  int          result_failed;
+  int          rate_failed;
+  int          reported;
+
+  function automatic int unsigned pick_stall();
+    int unsigned kind = $urandom_range(4);
+    case (kind)
+      0:       return 0;
+      1:       return 20;
+      2:       return 50;
+      default: return 85;
+    endcase
+  endfunction
+
+  function automatic bit rate_phase();
+    return next_job > rate_start;
+  endfunction
+
+  initial begin
+    built         = 1'b0;
+    expect_count  = 0;
+    next_out_word = SpadWords / 2;
+    build();
+    built = 1'b1;
+  end
+
+  // Parameter port: outputs follow a read by one cycle and hold
+  always @(posedge clk_i) begin
+    if (prm_rd_en) begin
+      for (int lane = 0; lane < Dim; lane++) begin
+        automatic int c = int'(prm_rd_group) * Dim + lane;
+        automatic layer_t l = layers[jobs[dw_job].layer];
+        if (prm_rd_pbuf !== l.pbuf) begin
+          result_failed++;
+          $display("[A=%0d] parameter buffer select wrong", Dim);
+        end
+        prm_bias[32*lane+:32] <= (c < 256) ? 32'(l.bias[c]) : 32'h0;
+        prm_mult[16*lane+:16] <= (c < 256) ? 16'(l.mult[c]) : 16'h0;
+        prm_shift[6*lane+:6]  <= (c < 256) ? 6'(l.shift[c]) : 6'h0;
+        for (int j = 0; j < 16; j++) begin
+          prm_weight[128*lane+8*j+:8] <= ((c < 256) && (j < 15)) ? 8'(l.weight[c][j]) : 8'h00;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dw_valid  <= 1'b0;
+      dw        <= '0;
+      dw_job    <= 0;
+      req_ready <= 1'b0;
+      rsp_valid <= 1'b0;
+      rsp_rdata <= '0;
+      next_job      = 0;
+      running       = -1;
+      jobs_done     = 0;
+      cycle         = 0;
+      stall_cmd     = 0;
+      stall_port    = 0;
+      latency_max   = 10;
+      result_passed = 0;
+      result_failed = 0;
+      rate_failed   = 0;
+      reported      = 0;
+    end else if (built) begin
+      cycle++;
+      if (!rate_phase() && (cycle % 500 == 1)) begin
+        stall_cmd   = pick_stall();
+        stall_port  = pick_stall();
+        latency_max = $urandom_range(12, 1);
+      end
+
+      // Completion and the cycle count of a timed command
+      if (dw_done) begin
+        if (running < 0) begin
+          result_failed++;
+          $display("[A=%0d] done without a command", Dim);
+        end else if (jobs[running].timed) begin
+          automatic int measured = int'(cycle - take_cycle);
+          automatic int fixed = measured - jobs[running].rate_cycles;
+          automatic layer_t l = layers[jobs[running].layer];
+          $display(
+            "TARGET A=%0d C=%0d k=%0d d=%0d steps=%0d: %0d cycles, %0.3f per step (target %0.3f), overhead %0d (target %0d)",
+            Dim, l.channels, l.kernel, l.dilation, jobs[running].cmd.count, measured,
+            real'(measured - FixedOverhead) / real'(jobs[running].cmd.count),
+            real'(jobs[running].rate_cycles) / real'(jobs[running].cmd.count), fixed,
+            FixedOverhead);
+          if (measured > jobs[running].expected_cycles) begin
+            rate_failed++;
+          end
+        end
+        jobs_done++;
+        running = -1;
+      end
+
+      if (dw_valid && dw_ready) begin
+        running    = dw_job;
+        take_cycle = cycle;
+      end
+      if (!dw_valid || dw_ready) begin
+        // Timed commands start on an idle engine
+        if ((next_job < jobs.size()) && ($urandom_range(
+            99
+          ) >= stall_cmd) &&
+            (!jobs[next_job].timed || ((running < 0) && !(dw_valid && dw_ready) && !busy))) begin
+          dw_valid <= 1'b1;
+          dw       <= jobs[next_job].cmd;
+          dw_job   <= next_job;
+          next_job++;
+        end else begin
+          dw_valid <= 1'b0;
+        end
+      end
+
+      // Reads return in order, writes are checked against the reference
+      if (req_valid && req_ready && !req_we) begin
+        pending.push_back(req_addr);
+        due.push_back(cycle + (rate_phase() ? 1 : longint'($urandom_range(latency_max, 1))));
+      end
+      rsp_valid <= 1'b0;
+      if ((due.size() != 0) && (due[0] <= cycle)) begin
+        void'(due.pop_front());
+        rsp_valid <= 1'b1;
+        rsp_rdata <= read_word(jobs[running].layer, int'(pending.pop_front()));
+      end
+      if (req_valid && req_ready && req_we) begin
+        automatic int addr = int'(req_addr);
+        if (!expect_word.exists(addr) || (expect_word[addr].size() == 0)) begin
+          result_failed++;
+          if (reported++ < 8) begin
+            $display("[A=%0d] write to unexpected word %0d", Dim, addr);
+          end
+        end else begin
+          automatic vec_t want = expect_word[addr].pop_front();
+          if (req_wdata !== want) begin
+            result_failed++;
+            if (reported++ < 8) begin
+              $display("[A=%0d] job %0d word %0d: got %h expected %h", Dim, running, addr,
+                       req_wdata, want);
+            end
+          end else begin
+            result_passed++;
+          end
+        end
+      end
+      req_ready <= rate_phase() || ($urandom_range(99) >= stall_port);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // End of run
+  // ---------------------------------------------------------------------------
+  int missing;
+
+  assign passed_o = result_passed;
+  assign failed_o = result_failed + rate_failed + missing;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= 1'b0;
+      missing = 0;
+    end else if (built && !done_o && (jobs_done == jobs.size()) && !busy) begin
+      done_o <= 1'b1;
+      foreach (expect_word[addr]) begin
+        missing += expect_word[addr].size();
+      end
+      if (missing != 0) begin
+        $display("[A=%0d] %0d expected words never written", Dim, missing);
+      end
+      if (rate_failed != 0) begin
+        $display("[A=%0d] %0d timed commands above the stated cycle count", Dim, rate_failed);
+      end
+      $display("[A=%0d] %0d layers, %0d commands, %0d words in %0d cycles", Dim, layers.size(),
+               jobs.size(), expect_count, cycle);
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+endmodule
