@@ -20,9 +20,9 @@ module tb_cgn_dw_env
   localparam int unsigned VecWidth = Dim * 8;
   localparam int unsigned GroupBits = 4;
 
-  // Overhead stated in the interface specification, measured with the
-  // fixed two-cycle read latency of the rate phase
-  localparam int unsigned FixedOverhead = 22;
+  // Per-command overhead stated in the interface specification, with the
+  // two-cycle read latency of the rate phase, on top of the halo reads
+  localparam int unsigned FixedOverhead = 29;
 
   typedef logic [VecWidth-1:0] vec_t;
 
@@ -133,6 +133,7 @@ module tb_cgn_dw_env
     bit          timed;
     int          expected_cycles;
     int          rate_cycles;
+    int          halo;
   } job_t;
 
   layer_t layers        [$];
@@ -237,6 +238,22 @@ module tb_cgn_dw_env
     layers.push_back(layer);
   endtask
 
+  // Input steps read before the first quad of a command can start
+  function automatic int halo_steps(layer_t l, int t0, int count);
+    int span = (l.kernel - 1) * l.dilation;
+    int base = t0 - l.pad;
+    int first = (base < 0) ? 0 : base;
+    int fill_end = t0 + count - l.pad + span;
+    int reach = base + span + 4;
+    if (fill_end > l.t_len) begin
+      fill_end = l.t_len;
+    end
+    if (reach > fill_end) begin
+      reach = fill_end;
+    end
+    return (reach > first) ? reach - first : 0;
+  endfunction
+
   // Output words of one command, from the depthwise formula
   task automatic add_command(int layer, int t0, int count, int group, bit timed);
     job_t   job;
@@ -273,7 +290,8 @@ module tb_cgn_dw_env
     job.layer           = layer;
     job.timed           = timed;
     job.rate_cycles     = ((count + 3) / 4) * ((l.kernel > 4) ? l.kernel : 4);
-    job.expected_cycles = job.rate_cycles + FixedOverhead;
+    job.halo            = halo_steps(l, t0, count);
+    job.expected_cycles = job.rate_cycles + FixedOverhead + job.halo;
     jobs.push_back(job);
 
     for (int i = 0; i < count; i++) begin
@@ -310,6 +328,7 @@ module tb_cgn_dw_env
   endtask
 
   int rate_start;
+  int frame_start;
 
   task automatic build();
     int k;
@@ -335,13 +354,24 @@ module tb_cgn_dw_env
       add_layer_blocks(layers.size() - 1, $urandom_range(512, 1));
     end
 
-    // rate phase: one wide group and one packed map, long blocks away from the edges
+    // rate phase, long blocks on an idle engine and a free port
     rate_start = jobs.size();
     for (k = 1; k <= 15; k++) begin
       new_layer(Dim, 1200, k, 8, ((k - 1) * 8) / 2);
       add_command(layers.size() - 1, 300, 512, 0, 1'b1);
+      new_layer(Dim, 1200, k, 1, (k - 1) / 2);
+      add_command(layers.size() - 1, 300, 512, 0, 1'b1);
       new_layer(Dim / 4, 1200, k, 8, ((k - 1) * 8) / 2);
       add_command(layers.size() - 1, 300, 512, 0, 1'b1);
+      new_layer(1, 600, k, 1 + k % 8, (k - 1) * (1 + k % 8));
+      add_command(layers.size() - 1, 0, 512, 0, 1'b1);
+    end
+
+    // one 512-step block of 256 channels at kernel 15, every group timed
+    frame_start = jobs.size();
+    new_layer(256, 1024, 15, 1, 7);
+    for (int g = 0; g < 256 / Dim; g++) begin
+      add_command(layers.size() - 1, 256, 512, g, 1'b1);
     end
   endtask
 
@@ -359,12 +389,13 @@ module tb_cgn_dw_env
   int unsigned stall_cmd;
   int unsigned stall_port;
   int          latency_max;
-  spad_addr_t  pending       [$];
-  longint      due           [$];
+  spad_addr_t  pending          [$];
+  longint      due              [$];
   int          result_passed;
   int          result_failed;
   int          rate_failed;
   int          reported;
+  int          frame_cycles_256;
 
   function automatic int unsigned pick_stall();
     int unsigned kind = $urandom_range(4);
@@ -416,17 +447,18 @@ module tb_cgn_dw_env
       req_ready <= 1'b0;
       rsp_valid <= 1'b0;
       rsp_rdata <= '0;
-      next_job      = 0;
-      running       = -1;
-      jobs_done     = 0;
-      cycle         = 0;
-      stall_cmd     = 0;
-      stall_port    = 0;
-      latency_max   = 10;
-      result_passed = 0;
-      result_failed = 0;
-      rate_failed   = 0;
-      reported      = 0;
+      next_job         = 0;
+      running          = -1;
+      jobs_done        = 0;
+      cycle            = 0;
+      stall_cmd        = 0;
+      stall_port       = 0;
+      latency_max      = 10;
+      result_passed    = 0;
+      result_failed    = 0;
+      rate_failed      = 0;
+      reported         = 0;
+      frame_cycles_256 = 0;
     end else if (built) begin
       cycle++;
       if (!rate_phase() && (cycle % 500 == 1)) begin
@@ -442,16 +474,21 @@ module tb_cgn_dw_env
           $display("[A=%0d] done without a command", Dim);
         end else if (jobs[running].timed) begin
           automatic int measured = int'(cycle - take_cycle);
-          automatic int fixed = measured - jobs[running].rate_cycles;
+          automatic int fixed = measured - jobs[running].rate_cycles - jobs[running].halo;
           automatic layer_t l = layers[jobs[running].layer];
+          automatic bit late = measured > jobs[running].expected_cycles;
           $display(
-            "TARGET A=%0d C=%0d k=%0d d=%0d steps=%0d: %0d cycles, %0.3f per step (target %0.3f), overhead %0d (target %0d)",
-            Dim, l.channels, l.kernel, l.dilation, jobs[running].cmd.count, measured,
-            real'(measured - FixedOverhead) / real'(jobs[running].cmd.count),
+            "TARGET A=%0d C=%0d k=%0d d=%0d t0=%0d steps=%0d: %0d cycles, %0.3f per step (target %0.3f), fixed overhead %0d + %0d halo steps (target %0d + %0d) %s",
+            Dim, l.channels, l.kernel, l.dilation, jobs[running].cmd.t0, jobs[running].cmd.count,
+            measured,
+            real'(measured - FixedOverhead - jobs[running].halo) / real'(jobs[running].cmd.count),
             real'(jobs[running].rate_cycles) / real'(jobs[running].cmd.count), fixed,
-            FixedOverhead);
-          if (measured > jobs[running].expected_cycles) begin
+            jobs[running].halo, FixedOverhead, jobs[running].halo, late ? "FAIL" : "ok");
+          if (late) begin
             rate_failed++;
+          end
+          if (running >= frame_start) begin
+            frame_cycles_256 += measured;
           end
         end
         jobs_done++;
@@ -535,6 +572,9 @@ module tb_cgn_dw_env
       if (rate_failed != 0) begin
         $display("[A=%0d] %0d timed commands above the stated cycle count", Dim, rate_failed);
       end
+      $display(
+        "TARGET A=%0d 256 channels, kernel 15: %0.2f cycles per frame (target %0d plus overhead)",
+        Dim, real'(frame_cycles_256) / 512.0, 15);
       $display("[A=%0d] %0d layers, %0d commands, %0d words in %0d cycles", Dim, layers.size(),
                jobs.size(), expect_count, cycle);
     end

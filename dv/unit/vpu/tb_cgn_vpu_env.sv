@@ -153,6 +153,7 @@ module tb_cgn_vpu_env
   typedef struct {
     cgn_post_cmd_t cmd;
     int            param_job;
+    int            dw_gate;
   } post_item_t;
 
   typedef struct {
@@ -175,6 +176,11 @@ module tb_cgn_vpu_env
   int                              dws_before     [    NumLayers+1];
   cgn_dw_cmd_t                     dws            [              $];
   int                              dw_job         [              $];
+  int                              dw_post_gate   [              $];
+  int                              dw_dw_gate     [              $];
+  int                              timed_alone;
+  int                              timed_busy;
+  int                              rate_gate;
   int                              next_post_word;
   int                              next_dw_word;
 
@@ -361,16 +367,17 @@ module tb_cgn_vpu_env
     vec_t        word;
     vec_t        x;
 
-    channels  = $urandom_range(MaxGroups * Dim, Dim);
-    groups    = (channels + Dim - 1) / Dim;
-    t_len     = ($urandom_range(3) == 0) ? $urandom_range(6, 1) : $urandom_range(260, 7);
-    kernel    = $urandom_range(15, 1);
-    dilation  = $urandom_range(8, 1);
-    pad       = $urandom_range((kernel - 1) * dilation);
-    blocks    = $urandom_range(3, 1);
+    channels = ($urandom_range(2) == 0) ? $urandom_range(Dim - 1, 1) :
+      $urandom_range(MaxGroups * Dim, Dim);
+    groups = (channels + Dim - 1) / Dim;
+    t_len = ($urandom_range(3) == 0) ? $urandom_range(6, 1) : $urandom_range(260, 7);
+    kernel = $urandom_range(15, 1);
+    dilation = $urandom_range(8, 1);
+    pad = $urandom_range((kernel - 1) * dilation);
+    blocks = $urandom_range(3, 1);
     block_len = (t_len + blocks - 1) / blocks;
-    blocks    = (t_len + block_len - 1) / block_len;
-    in_word   = read_region(t_len * groups + 1);
+    blocks = (t_len + block_len - 1) / block_len;
+    in_word = read_region(t_len * groups + 1);
 
     for (int b = 0; b < blocks; b++) begin
       int t0 = b * block_len;
@@ -392,6 +399,8 @@ module tb_cgn_vpu_env
         cmd.ctx      = 4'($urandom);
         dws.push_back(cmd);
         dw_job.push_back(layer);
+        dw_post_gate.push_back(0);
+        dw_dw_gate.push_back(0);
         for (int i = 0; i < count; i++) begin
           for (int l = 0; l < Dim; l++) begin
             int c = g * Dim + l;
@@ -399,8 +408,15 @@ module tb_cgn_vpu_env
             for (int j = 0; j < kernel; j++) begin
               s = t0 + i + j * dilation - pad;
               if ((s >= 0) && (s < t_len)) begin
-                x = read_word(in_word + s * groups + g);
-                dacc += longint'($signed(dw_weight[c][j])) * longint'($signed(x[8*l+:8]));
+                if (channels < Dim) begin
+                  // packed map, a step may straddle two words
+                  x = read_word(in_word + (s * channels + l) / Dim);
+                  x = x >> (8 * ((s * channels + l) % Dim));
+                  dacc += longint'($signed(dw_weight[c][j])) * longint'($signed(x[7:0]));
+                end else begin
+                  x = read_word(in_word + s * groups + g);
+                  dacc += longint'($signed(dw_weight[c][j])) * longint'($signed(x[8*l+:8]));
+                end
               end
             end
             q = rhaz(
@@ -416,7 +432,67 @@ module tb_cgn_vpu_env
     end
   endtask
 
-  task automatic build_layer(int layer);
+  // The same depthwise command twice, first alone and then while the layer's
+  // posts keep post-processing busy
+  localparam int TimedSteps = 512;
+
+  task automatic build_timed_depthwise(int layer, logic pbuf);
+    cgn_dw_cmd_t cmd;
+    int          in_word;
+    int          out_word;
+    longint      dacc;
+    longint      q;
+    int          s;
+    vec_t        word;
+    vec_t        x;
+
+    in_word = read_region(1024 + 1);
+    for (int n = 0; n < 2; n++) begin
+      out_word     = alloc_words(TimedSteps + 1, 1'b1);
+      cmd          = '0;
+      cmd.in_base  = spad_addr_t'(in_word * Dim);
+      cmd.out_base = spad_addr_t'(out_word * Dim);
+      cmd.channels = 9'(Dim);
+      cmd.kernel   = 4'd15;
+      cmd.dilation = 4'd1;
+      cmd.pad      = 8'd7;
+      cmd.t_len    = SampleWidth'(1024);
+      cmd.t0       = SampleWidth'(256);
+      cmd.count    = 10'(TimedSteps);
+      cmd.group    = 4'd0;
+      cmd.pbuf     = pbuf;
+      if (n == 0) begin
+        timed_alone = dws.size();
+        dw_post_gate.push_back(posts_before[layer-1]);
+        dw_dw_gate.push_back(dws.size());
+      end else begin
+        timed_busy = dws.size();
+        dw_post_gate.push_back(0);
+        dw_dw_gate.push_back(timed_alone + 1);
+      end
+      dws.push_back(cmd);
+      dw_job.push_back(layer);
+      for (int i = 0; i < TimedSteps; i++) begin
+        for (int l = 0; l < Dim; l++) begin
+          dacc = 0;
+          for (int j = 0; j < 15; j++) begin
+            s = 256 + i + j - 7;
+            x = read_word(in_word + s);
+            dacc += longint'($signed(dw_weight[l][j])) * longint'($signed(x[8*l+:8]));
+          end
+          q = rhaz(
+            (dacc + longint'(dw_channel[l].bias)) * longint'(dw_channel[l].mult),
+            dw_channel[l].shift
+          );
+          word[8*l+:8] = 8'(clamp(q, -128, 127));
+        end
+        expect_write(out_word + i, word);
+        dw_words++;
+      end
+    end
+  endtask
+
+  task automatic build_layer(int layer, int forced_cout = 0, int forced_steps = 0);
     bit         final_layer;
     int         cout;
     int         groups;
@@ -439,18 +515,20 @@ module tb_cgn_vpu_env
     longint     y;
     int         byte_addr;
 
-    final_layer = (final_layers < 2 * Cfg.NumLanes) && ($urandom_range(3) == 0);
-    cout        = pick_cout(final_layer);
-    groups      = (cout + Dim - 1) / Dim;
-    packed_out  = !final_layer && (cout < Dim);
-    steps       = ($urandom_range(4) == 0) ? $urandom_range(4, 1) : $urandom_range(100, 5);
-    blocks      = $urandom_range(3, 1);
-    block_len   = (steps + blocks - 1) / blocks;
-    blocks      = (steps + block_len - 1) / block_len;
-    act         = cgn_act_e'($urandom_range(2));
-    residual    = (cout >= Dim) && ($urandom_range(1) != 0);
-    pbuf        = layer[0];
-    lane_bank   = final_layers;
+    final_layer = (forced_cout == 0) && (final_layers < 2 * Cfg.NumLanes) &&
+      ($urandom_range(3) == 0);
+    cout = (forced_cout != 0) ? forced_cout : pick_cout(final_layer);
+    groups = (cout + Dim - 1) / Dim;
+    packed_out = !final_layer && (cout < Dim);
+    steps = (forced_steps != 0) ?
+      forced_steps : ($urandom_range(4) == 0) ? $urandom_range(4, 1) : $urandom_range(100, 5);
+    blocks = $urandom_range(3, 1);
+    block_len = (steps + blocks - 1) / blocks;
+    blocks = (steps + block_len - 1) / block_len;
+    act = cgn_act_e'($urandom_range(2));
+    residual = (cout >= Dim) && ($urandom_range(1) != 0);
+    pbuf = layer[0];
+    lane_bank = final_layers;
 
     // A buffer is reloaded only after every post of the layer before last
     build_param_block(pbuf, (layer >= 2) ? posts_before[layer-2] : 0,
@@ -489,6 +567,7 @@ module tb_cgn_vpu_env
         item.cmd.bank        = lane_bank[0];
         item.cmd.ctx         = 4'($urandom);
         item.param_job       = layer;
+        item.dw_gate         = (forced_cout != 0) ? rate_gate : 0;
         posts.push_back(item);
         for (int i = 0; i < count; i++) begin
           int t = t0 + i;
@@ -520,7 +599,9 @@ module tb_cgn_vpu_env
         end
       end
     end
-    if ($urandom_range(2) == 0) begin
+    if (forced_cout != 0) begin
+      build_timed_depthwise(layer, pbuf);
+    end else if ($urandom_range(2) == 0) begin
       build_depthwise(layer, pbuf);
     end
     posts_before[layer] = posts.size();
@@ -574,6 +655,13 @@ module tb_cgn_vpu_env
   int unsigned stall_dw;
   int unsigned stall_dw_port;
   int          next_dw;
+  int          dw_index;
+  int          dw_running;
+  longint      dw_take;
+  int          cycles_alone;
+  int          cycles_busy;
+  int          busy_sums;
+  bit          rate_phase;
   int          dws_done;
   spad_addr_t  dw_pending    [$];
   longint      dw_due        [$];
@@ -609,6 +697,8 @@ module tb_cgn_vpu_env
     for (int layer = 0; layer < NumLayers; layer++) begin
       build_layer(layer);
     end
+    rate_gate = dws.size() + 1;
+    build_layer(NumLayers, MaxGroups * Dim, 3 * TimedSteps / MaxGroups + 512);
     built = 1'b1;
   end
 
@@ -631,7 +721,14 @@ module tb_cgn_vpu_env
       dw_req_ready <= 1'b0;
       dw_rsp_valid <= 1'b0;
       dw_rsp_data  <= '0;
-      next_dw       = 0;
+      next_dw = 0;
+      dw_index <= 0;
+      dw_running    = -1;
+      dw_take       = 0;
+      cycles_alone  = 0;
+      cycles_busy   = 0;
+      busy_sums     = 0;
+      rate_phase    = 1'b0;
       dws_done      = 0;
       stall_dw      = 0;
       stall_dw_port = 0;
@@ -660,7 +757,32 @@ module tb_cgn_vpu_env
         stall_dw      = pick_stall();
         stall_dw_port = pick_stall();
       end
+      // The timed pair runs on free ports, and the second one while sums flow
+      rate_phase = (next_dw > timed_alone);
+      if (rate_phase) begin
+        stall_post    = 0;
+        stall_param   = 0;
+        stall_beat    = 0;
+        stall_sum     = 0;
+        stall_pw      = 0;
+        stall_rr      = 0;
+        stall_dw      = 0;
+        stall_dw_port = 0;
+      end
+      if (dw_valid && dw_ready) begin
+        dw_running = dw_index;
+        dw_take    = cycle;
+      end
+      if ((dw_running == timed_busy) && sum_valid && sum_ready) begin
+        busy_sums++;
+      end
       if (dw_done) begin
+        if (dw_running == timed_alone) begin
+          cycles_alone = int'(cycle - dw_take);
+        end else if (dw_running == timed_busy) begin
+          cycles_busy = int'(cycle - dw_take);
+        end
+        dw_running = -1;
         dws_done++;
       end
       if (param_done) begin
@@ -700,6 +822,7 @@ module tb_cgn_vpu_env
 
       if (!post_valid || post_ready) begin
         if ((next_post < posts.size()) && (params_done > posts[next_post].param_job)
+            && (dws_done >= posts[next_post].dw_gate)
             && ($urandom_range(
             99
           ) >= stall_post)) begin
@@ -734,11 +857,14 @@ module tb_cgn_vpu_env
       end
 
       if (!dw_valid || dw_ready) begin
-        if ((next_dw < dws.size()) && (params_done > dw_job[next_dw]) && ($urandom_range(
+        if ((next_dw < dws.size()) && (params_done > dw_job[next_dw])
+            && (posts_done >= dw_post_gate[next_dw]) && (dws_done >= dw_dw_gate[next_dw])
+            && ($urandom_range(
             99
           ) >= stall_dw)) begin
           dw_valid <= 1'b1;
           dw       <= dws[next_dw];
+          dw_index <= next_dw;
           next_dw++;
         end else begin
           dw_valid <= 1'b0;
@@ -748,7 +874,7 @@ module tb_cgn_vpu_env
       // Depthwise reads return in order, writes are checked by the checker
       if (dw_req_valid && dw_req_ready && !dw_req_we) begin
         dw_pending.push_back(dw_req_addr);
-        dw_due.push_back(cycle + longint'($urandom_range(10, 1)));
+        dw_due.push_back(cycle + (rate_phase ? 1 : longint'($urandom_range(10, 1))));
       end
       dw_rsp_valid <= 1'b0;
       if ((dw_due.size() != 0) && (dw_due[0] <= cycle)) begin
@@ -847,6 +973,19 @@ module tb_cgn_vpu_env
       if (missing != 0) begin
         $display("[A=%0d] %0d expected words or logit frames never written", Dim, missing);
         missing_failed = missing;
+      end
+
+      // Depthwise rate with post-processing busy must match the rate alone
+      $display(
+        "TARGET A=%0d depthwise k=15, %0d steps: %0d cycles alone, %0d with %0d sums taken by post-processing (target at most %0d)",
+        Dim, TimedSteps, cycles_alone, cycles_busy, busy_sums, cycles_alone);
+      if ((cycles_alone == 0) || (cycles_busy > cycles_alone)) begin
+        $display("[A=%0d] depthwise rate dropped while post-processing was busy", Dim);
+        missing_failed++;
+      end
+      if (busy_sums < cycles_busy * 3 / 4) begin
+        $display("[A=%0d] post-processing was not kept busy during the timed command", Dim);
+        missing_failed++;
       end
       $display(
         "[A=%0d] %0d layers, %0d posts, %0d depthwise, %0d sums, %0d words (%0d depthwise), %0d logit frames in %0d cycles",
