@@ -121,6 +121,24 @@ engine writes one half of a double-buffered depthwise region while the pointwise
 read the other half. The depthwise of the next layer starts while the current layer's last block still runs, because
 without this overlap each DWPW layer would leave the array idle for about 6,600 cycles.
 
+The depthwise engine has one lane per channel of a group of ArrayDim channels, each with four multipliers that work on four
+consecutive output steps, and its own requantizer and parameter read port, so it runs beside post-processing without
+sharing either. A quad of four output steps takes one cycle per tap. In cycle j every lane multiplies the four input
+steps t + j x d - P to t + j x d - P + 3 by its weight j, and the four sums then leave through the lane's requantizer
+at one step per cycle. Kernels of 4 taps or more therefore take k / 4 cycles per step, and kernels of 1 to 3 taps
+one cycle per step, which is 15 cycles per 256-channel frame at kernel 15.
+
+Input steps sit in a 128-step window of four banks, interleaved by step modulo four, so the four steps of one cycle
+always come from four different banks at any dilation. Each input word of a command is read once and unpacked into
+one step per cycle. A narrow input (fewer than ArrayDim channels) is read in its packed layout, where a step may straddle two
+words, and runs as one group with the unused lanes masked. Steps outside the input are zero taps and are never read,
+which forms the halos at the chunk edges, and the halo of a time block is read again by the next block. A quad starts
+once all of its input steps are in the window, so a command first reads (k - 1) x d + 4 steps before its first quad.
+The depthwise region always holds one word per step and group, also for narrow maps.
+
+Reads and writes share the engine's one scratchpad request port. One write and up to one read per step of a group
+fit within k / 4 cycles only for kernels of 8 or more, so smaller kernels on wide maps run at two cycles per step.
+
 4.4 Post-processing
 -------------------
 
@@ -168,6 +186,6 @@ Head, 256 to 5 channels                            4 x 1, 2 blocks              
 =================================================  ===========================  ============
 
 The array is busy for about 212,000 cycles per chunk. With a chunk overlap equal to the receptive field (583
-samples), a chunk gives 908 new frames, about 240 cycles per new frame against 260. The depthwise engine needs 16
-cycles per frame and layer, as many as the array, so bank conflicts in its streams are the first place that
+samples), a chunk gives 908 new frames, about 240 cycles per new frame against 260. The depthwise engine needs 15.4
+cycles per frame and layer on 512-step blocks, close to the array's 16, so bank conflicts in its streams are the first place that
 throughput is lost. A lane at width 32 needs at most 168 cycles per frame, so two lanes have ample margin.

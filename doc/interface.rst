@@ -418,11 +418,11 @@ differs) or PROGRAM (a rule is broken).
 * The magic is correct, array_dim equals ArrayDim and layers is 1 to MaxLayers.
 * Every field is in the range of section 7.2, layer 0 has cin = 1, each later layer's cin equals the previous cout,
   and the final layer has cout = 5.
-* A DWPW layer has kernel 1, stride 1, dilation 1 and pad 0 for its pointwise part, cin of at least ArrayDim, and
-  dw_pad at most (dw_kernel - 1) x dw_dilation.
+* A DWPW layer has kernel 1, stride 1, dilation 1 and pad 0 for its pointwise part, and dw_pad at most
+  (dw_kernel - 1) x dw_dilation. A DWPW layer with any other stride gives PROGRAM. Any cin from 1 to 256 is accepted.
 * Residual is used only with cout of at least ArrayDim.
 * Region bases are multiples of ArrayDim, and every region, sized for MaxSamples samples, ends at or below the
-  staging area (section 8.1).
+  staging area (section 8.1). The depthwise region is sized as 2 x AccDepth steps of ceil(cin / A) x A bytes.
 
 The slot's sample limit, min(MaxSamples, MaxFrames x product of the strides), is computed by VERIFY.
 
@@ -465,6 +465,10 @@ Rows beyond the taps of a row group, and channels at or above cin, hold zero wei
 Feature maps stay in the scratchpad for the whole chunk. A map of C channels and T steps at base B is stored
 time-major. For C of ArrayDim or more, element (t, i) is at byte B + t x R + i with row bytes R = ceil(C / A) x A, and
 the pad bytes of each row are zero. For C below ArrayDim the map is packed and element (t, i) is at B + t x C + i.
+
+The depthwise region of a DWPW layer is the exception. It always holds whole words, with row bytes R = ceil(C / A) x A
+for every C including C below ArrayDim, so a narrow depthwise output takes one word per step with zero pad bytes.
+The depthwise engine writes this layout and the pointwise passes read it.
 
 The staging area is placed at the top of the scratchpad. It holds RawAreas raw sample areas of 10,240 bytes from
 StagingBase = SpadBytes - 6,144 - RawAreas x 10,240, and the 6,144-byte INT8 input area at SpadBytes - 6,144. A
@@ -513,6 +517,48 @@ For a chunk of n samples x_0 to x_(n-1), the block computes the following values
 * y_i = sat8(rhaz((x_i - m) x S, 16)), and the saturation count is the number of samples changed by the clamp.
 
 The y_i form the chunk's INT8 input.
+
+8.5 Depthwise Engine
+--------------------
+
+The depthwise engine of cgn_vpu computes one channel group of one time block per command. It has ArrayDim lanes,
+one per channel of the group, and each lane has four multipliers that produce four consecutive output steps (a
+quad). In cycle j of a quad every lane multiplies input steps s to s + 3, with s = t + j x dw_dilation - dw_pad, by
+its weight j. The quad's four sums then pass through the lane's requantizer at one step per cycle. A command is
+described by the fields in the following table.
+
+==========  ======================================================================================
+Field       Meaning
+==========  ======================================================================================
+in_base     Byte address of the input map, in the layout of section 8.1
+out_base    Byte address of the depthwise region half that is written
+channels    C, the input channels, 1 to 256
+kernel      dw_kernel, 1 to 15
+dilation    dw_dilation, 1 to 8
+pad         dw_pad
+t_len       Input length T_in. Steps outside 0 to T_in - 1 are zero taps and are never read.
+t0, count   Output steps t0 to t0 + count - 1
+group       Channel group, channels group x A to group x A + A - 1. A map with C below A is one group.
+pbuf        Parameter buffer holding the depthwise parameters and weights
+==========  ======================================================================================
+
+Each input word of the command is read once. Output step t of the group is written to word
+out_base / A + t x ceil(C / A) + group, with zero bytes for channels at or above C.
+
+The engine takes max(k, 4) cycles per quad at kernel k, so a command needs k / 4 cycles per output step for k of
+4 or more and one cycle per step for k of 3 or less. The time from the acceptance of a command to its done pulse is
+
+   ceil(count / 4) x max(k, 4) + 29 + H
+
+cycles, where H is the number of input steps read before the first quad can start,
+H = min(T_in, t0 - P + (k - 1) x d + 4, t0 + count - P + (k - 1) x d) - max(0, t0 - P), with P = dw_pad and
+d = dw_dilation. The fixed 29 cycles hold for a scratchpad read latency of two cycles and no backpressure. They
+include the parameter read, four setup cycles, the tap pipeline, the requantizer and the output queue.
+
+Reads and writes of the engine share one scratchpad request port. Every output step of a group costs one write and,
+for C of A or more, one read, or C / A of a read for a packed input. The port therefore bounds the rate at two cycles
+per step for C of A or more and 1 + C / A cycles per step below A, which is slower than k / 4 for kernels below 8 on
+wide inputs.
 
 9 Decoder Lanes
 ===============

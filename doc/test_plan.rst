@@ -31,6 +31,8 @@ Name         Testbench                                      Scope
                                                             against the C++ reference decoder, both hash widths
 ``trace``    ``dv/unit/trace/tb_cgn_trace.sv``              Traceback, result area writes, statuses and bank releases
 ``cmd``      ``dv/unit/cmd/tb_cgn_cmd.sv``                  Rings, dispatch checks, reorder buffer, completions, halt
+``dw``       ``dv/unit/dw/tb_cgn_dw.sv``                    Depthwise engine against the depthwise formula, every kernel
+                                                            and dilation, narrow and wide maps, rate and overhead
 ``dma``      ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing
 ``mtab``     ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads
 ``mxu``      ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums at both array sizes, passes and backpressure
