@@ -548,12 +548,12 @@ out_base / A + t x ceil(C / A) + group, with zero bytes for channels at or above
 The engine takes max(k, 4) cycles per quad at kernel k, so a command needs k / 4 cycles per output step for k of
 4 or more and one cycle per step for k of 3 or less. The time from the acceptance of a command to its done pulse is
 
-   ceil(count / 4) x max(k, 4) + 29 + H
+   ceil(count / 4) x max(k, 4) + 30 + H
 
 cycles, where H is the number of input steps read before the first quad can start,
 H = min(T_in, t0 - P + (k - 1) x d + 4, t0 + count - P + (k - 1) x d) - max(0, t0 - P), with P = dw_pad and
-d = dw_dilation. The fixed 29 cycles hold for a scratchpad read latency of two cycles and no backpressure. They
-include the parameter read, four setup cycles, the tap pipeline, the requantizer and the output queue.
+d = dw_dilation. The fixed 30 cycles hold for a scratchpad read latency of two cycles and no backpressure. They
+include the parameter read, five setup cycles, the tap pipeline, the requantizer and the output queue.
 
 Reads and writes of the engine share one scratchpad request port. Every output step of a group costs one write and,
 for C of A or more, one read, or C / A of a read for a packed input. The port therefore bounds the rate at two cycles

@@ -42,7 +42,7 @@ module cgn_vpu_dw
   localparam int unsigned RowWidth = $clog2(WinRows);
   localparam int unsigned DaccWidth = 20;
   localparam int unsigned LaneStages = VpuLaneLatency;
-  localparam int unsigned SetupCycles = 4;
+  localparam int unsigned SetupCycles = 5;
 
   // Output queue covers the tap pipeline, the shift register and the lanes
   localparam int unsigned OutDepth = 32;
@@ -71,7 +71,7 @@ module cgn_vpu_dw
   // The buffer select is used at the parameter read and ctx is not needed
   cgn_dw_cmd_t       cmd_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic        [1:0] setup_q;
+  logic        [2:0] setup_q;
   logic              cmd_take;
   logic              run_done;
 
@@ -98,7 +98,7 @@ module cgn_vpu_dw
         end
         DwSetup: begin
           setup_q <= setup_q + 1'b1;
-          if (setup_q == 2'(SetupCycles - 1)) begin
+          if (setup_q == 3'(SetupCycles - 1)) begin
             state_q <= DwRun;
           end
         end
@@ -133,11 +133,11 @@ module cgn_vpu_dw
   spad_addr_t                 word_skip_q;
   logic       [         15:0] steps_q;
   logic                       fetch_start;
-  spad_addr_t                 first_word;
-  logic       [         15:0] words;
-  spad_addr_t                 stride;
-  logic       [ByteWidth-1:0] first_byte;
-  logic       [  ByteWidth:0] step_bytes;
+  spad_addr_t                 first_word_q;
+  logic       [         15:0] words_q;
+  spad_addr_t                 stride_q;
+  logic       [ByteWidth-1:0] first_byte_q;
+  logic       [  ByteWidth:0] step_bytes_q;
   step_t                      end_raw;
   logic       [          9:0] channels_up;
   logic       [          7:0] span_full;
@@ -145,25 +145,7 @@ module cgn_vpu_dw
   assign span_full   = 8'((8'(cmd_q.kernel) - 8'd1) * 8'(cmd_q.dilation));
   assign channels_up = 10'(cmd_q.channels) + 10'(Dim - 1);
   assign end_raw     = base_q + step_t'(cmd_q.count) + span_q;
-  assign fetch_start = (state_q == DwSetup) && (setup_q == 2'(SetupCycles - 1));
-
-  // Packed inputs read every word that holds a byte of the steps
-  always_comb begin
-    if (packed_q) begin
-      first_word = (cmd_q.in_base >> ByteWidth) + spad_addr_t'(byte_first_q >> ByteWidth);
-      words      = (steps_q == '0) ? '0
-                   : 16'(((byte_end_q - 24'd1) >> ByteWidth) - (byte_first_q >> ByteWidth)) + 16'd1;
-      stride = spad_addr_t'(1);
-      first_byte = ByteWidth'(byte_first_q);
-      step_bytes = (ByteWidth + 1)'(cmd_q.channels);
-    end else begin
-      first_word = (cmd_q.in_base >> ByteWidth) + word_skip_q + spad_addr_t'(cmd_q.group);
-      words      = steps_q;
-      stride     = spad_addr_t'(groups_q);
-      first_byte = '0;
-      step_bytes = (ByteWidth + 1)'(Dim);
-    end
-  end
+  assign fetch_start = (state_q == DwSetup) && (setup_q == 3'(SetupCycles - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -177,9 +159,14 @@ module cgn_vpu_dw
       byte_end_q   <= '0;
       word_skip_q  <= '0;
       steps_q      <= '0;
+      first_word_q <= '0;
+      words_q      <= '0;
+      stride_q     <= '0;
+      first_byte_q <= '0;
+      step_bytes_q <= '0;
     end else if (state_q == DwSetup) begin
       case (setup_q)
-        2'd0: begin
+        3'd0: begin
           packed_q <= (cmd_q.channels < 9'(Dim));
           groups_q <= 5'(channels_up >> ByteWidth);
           span_q <= step_t'(span_full);
@@ -187,14 +174,32 @@ module cgn_vpu_dw
           first_q  <= (step_t'(cmd_q.t0) < step_t'(cmd_q.pad)) ? '0
                       : step_t'(cmd_q.t0) - step_t'(cmd_q.pad);
         end
-        2'd1: begin
+        3'd1: begin
           fill_end_q   <= (end_raw > step_t'(cmd_q.t_len)) ? step_t'(cmd_q.t_len) : end_raw;
           byte_first_q <= 24'(first_q) * 24'(cmd_q.channels);
           word_skip_q  <= spad_addr_t'(first_q) * spad_addr_t'(groups_q);
         end
-        2'd2: begin
+        3'd2: begin
           byte_end_q <= 24'(fill_end_q) * 24'(cmd_q.channels);
           steps_q    <= (fill_end_q > first_q) ? 16'(fill_end_q - first_q) : '0;
+        end
+        3'd3: begin
+          // Packed inputs read every word that holds a byte of the steps
+          if (packed_q) begin
+            first_word_q <= (cmd_q.in_base >> ByteWidth) + spad_addr_t'(byte_first_q >> ByteWidth);
+            words_q      <= (steps_q == '0) ? '0
+                          : 16'(((byte_end_q - 24'd1) >> ByteWidth) - (byte_first_q >> ByteWidth))
+                            + 16'd1;
+            stride_q <= spad_addr_t'(1);
+            first_byte_q <= ByteWidth'(byte_first_q);
+            step_bytes_q <= (ByteWidth + 1)'(cmd_q.channels);
+          end else begin
+            first_word_q <= (cmd_q.in_base >> ByteWidth) + word_skip_q + spad_addr_t'(cmd_q.group);
+            words_q      <= steps_q;
+            stride_q     <= spad_addr_t'(groups_q);
+            first_byte_q <= '0;
+            step_bytes_q <= (ByteWidth + 1)'(Dim);
+          end
         end
         default: begin
         end
@@ -218,12 +223,12 @@ module cgn_vpu_dw
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .start_i      (fetch_start),
-    .first_word_i (first_word),
-    .word_stride_i(stride),
-    .words_i      (words),
+    .first_word_i (first_word_q),
+    .word_stride_i(stride_q),
+    .words_i      (words_q),
     .steps_i      (steps_q),
-    .first_byte_i (first_byte),
-    .step_bytes_i (step_bytes),
+    .first_byte_i (first_byte_q),
+    .step_bytes_i (step_bytes_q),
     .read_valid_o (read_valid),
     .read_addr_o  (read_addr),
     .read_take_i  (read_take),
@@ -271,7 +276,7 @@ module cgn_vpu_dw
   logic  [RowWidth-1:0] win_rd_row    [Steps];
   logic  [VecWidth-1:0] win_data      [Steps];
 
-  assign step_ready = (state_q == DwRun) && (unpack_step_q < quad_base_q + step_t'(WinSteps));
+  assign step_ready = (state_q == DwRun) && (unpack_step_q < window_end_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,7 +329,8 @@ module cgn_vpu_dw
   logic                        active_q;
   logic      [            3:0] tap_q;
   step_t                       tap_step_q;
-  step_t                       reach_end;
+  step_t                       reach_end_q;
+  step_t                       window_end_q;
   logic      [            1:0] gap_q;
   logic      [OutCntWidth-1:0] reserved_q;
   quad_cnt_t                   quad_real;
@@ -340,10 +346,9 @@ module cgn_vpu_dw
   // at least four cycles after the quad before it, and with room for its words.
   assign quad_real  = ((11'(cmd_q.count) - out_index_q) > 11'(Steps)) ? quad_cnt_t'(Steps)
                       : quad_cnt_t'(11'(cmd_q.count) - out_index_q);
-  assign reach_end = (reach_q > fill_end_q) ? fill_end_q : reach_q;
   assign quad_start = (state_q == DwRun) && !active_q && (out_index_q < 11'(cmd_q.count))
-                      && (gap_q == '0) && (written_q >= reach_end)
-                      && (reserved_q + OutCntWidth'(quad_real) <= OutCntWidth'(OutDepth));
+                      && (gap_q == '0) && (written_q >= reach_end_q)
+                      && (reserved_q <= OutCntWidth'(OutDepth - Steps));
   assign issue = active_q || quad_start;
   assign issue_tap = active_q ? tap_q : '0;
   assign issue_step = active_q ? tap_step_q : quad_base_q;
@@ -365,19 +370,23 @@ module cgn_vpu_dw
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_index_q <= '0;
-      active_q    <= 1'b0;
-      tap_q       <= '0;
-      tap_step_q  <= '0;
-      quad_base_q <= '0;
-      reach_q     <= '0;
-      gap_q       <= '0;
+      out_index_q  <= '0;
+      active_q     <= 1'b0;
+      tap_q        <= '0;
+      tap_step_q   <= '0;
+      quad_base_q  <= '0;
+      reach_q      <= '0;
+      reach_end_q  <= '0;
+      window_end_q <= '0;
+      gap_q        <= '0;
     end else if (state_q == DwSetup) begin
-      out_index_q <= '0;
-      active_q    <= 1'b0;
-      gap_q       <= '0;
-      quad_base_q <= base_q;
-      reach_q     <= base_q + span_q + step_t'(Steps);
+      out_index_q  <= '0;
+      active_q     <= 1'b0;
+      gap_q        <= '0;
+      quad_base_q  <= base_q;
+      reach_q      <= base_q + span_q + step_t'(Steps);
+      reach_end_q  <= (reach_q > fill_end_q) ? fill_end_q : reach_q;
+      window_end_q <= base_q + step_t'(WinSteps);
     end else begin
       if (quad_start) begin
         gap_q <= 2'(Steps - 1);
@@ -392,7 +401,10 @@ module cgn_vpu_dw
       if (issue_last) begin
         out_index_q <= out_index_q + 11'(Steps);
         quad_base_q <= quad_base_q + step_t'(Steps);
-        reach_q     <= reach_q + step_t'(Steps);
+        reach_q <= reach_q + step_t'(Steps);
+        reach_end_q <= (reach_q + step_t'(Steps) > fill_end_q) ? fill_end_q
+                       : reach_q + step_t'(Steps);
+        window_end_q <= window_end_q + step_t'(Steps);
       end
     end
   end

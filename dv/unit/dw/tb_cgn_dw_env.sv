@@ -22,7 +22,7 @@ module tb_cgn_dw_env
 
   // Per-command overhead stated in the interface specification, with the
   // two-cycle read latency of the rate phase, on top of the halo reads
-  localparam int unsigned FixedOverhead = 29;
+  localparam int unsigned FixedOverhead = 30;
 
   typedef logic [VecWidth-1:0] vec_t;
 
