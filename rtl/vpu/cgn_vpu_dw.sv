@@ -181,7 +181,8 @@ module cgn_vpu_dw
         end
         3'd2: begin
           byte_end_q <= 24'(fill_end_q) * 24'(cmd_q.channels);
-          steps_q    <= (fill_end_q > first_q) ? 16'(fill_end_q - first_q) : '0;
+          steps_q    <= ((fill_end_q > first_q) && (cmd_q.count != '0)) ? 16'(fill_end_q - first_q)
+                        : '0;
         end
         3'd3: begin
           // Packed inputs read every word that holds a byte of the steps
@@ -272,6 +273,7 @@ module cgn_vpu_dw
   step_t                win_step_q;
   logic  [VecWidth-1:0] win_wdata_q;
   step_t                quad_base_q;
+  step_t                window_end_q;
   logic  [   Steps-1:0] win_rd_en;
   logic  [RowWidth-1:0] win_rd_row    [Steps];
   logic  [VecWidth-1:0] win_data      [Steps];
@@ -330,7 +332,6 @@ module cgn_vpu_dw
   logic      [            3:0] tap_q;
   step_t                       tap_step_q;
   step_t                       reach_end_q;
-  step_t                       window_end_q;
   logic      [            1:0] gap_q;
   logic      [OutCntWidth-1:0] reserved_q;
   quad_cnt_t                   quad_real;
@@ -402,8 +403,8 @@ module cgn_vpu_dw
         out_index_q <= out_index_q + 11'(Steps);
         quad_base_q <= quad_base_q + step_t'(Steps);
         reach_q <= reach_q + step_t'(Steps);
-        reach_end_q <= (reach_q + step_t'(Steps) > fill_end_q) ? fill_end_q
-                       : reach_q + step_t'(Steps);
+        reach_end_q  <= (reach_q + step_t'(Steps) > fill_end_q) ? fill_end_q
+                        : reach_q + step_t'(Steps);
         window_end_q <= window_end_q + step_t'(Steps);
       end
     end

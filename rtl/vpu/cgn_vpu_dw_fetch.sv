@@ -105,15 +105,17 @@ module cgn_vpu_dw_fetch
   logic [  ByteWidth:0] next_byte;
   logic                 straddle;
   logic                 step_go;
+  logic                 word_done;
   logic                 load;
 
-  assign next_byte = {1'b0, byte_q} + step_bytes_q;
-  assign straddle = next_byte > (ByteWidth + 1)'(Dim);
+  assign next_byte    = {1'b0, byte_q} + step_bytes_q;
+  assign straddle     = next_byte > (ByteWidth + 1)'(Dim);
   assign step_valid_o = (steps_left_q != '0) && current_valid_q && (!straddle || head_valid);
-  assign step_go = step_valid_o && step_ready_i;
-  assign load         = head_valid && (!current_valid_q || (step_go && (next_byte >= (ByteWidth + 1)'(Dim))));
-  assign word_pop = load;
-  assign step_data_o = VecWidth'({head_data, current_q} >> {byte_q, 3'b000});
+  assign step_go      = step_valid_o && step_ready_i;
+  assign word_done    = step_go && (next_byte >= (ByteWidth + 1)'(Dim));
+  assign load         = head_valid && (!current_valid_q || word_done);
+  assign word_pop     = load;
+  assign step_data_o  = VecWidth'({head_data, current_q} >> {byte_q, 3'b000});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -129,7 +131,7 @@ module cgn_vpu_dw_fetch
     end else begin
       if (load) begin
         current_valid_q <= 1'b1;
-      end else if (step_go && (next_byte >= (ByteWidth + 1)'(Dim))) begin
+      end else if (word_done) begin
         current_valid_q <= 1'b0;
       end
       if (step_go) begin

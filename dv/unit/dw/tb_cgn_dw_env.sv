@@ -344,6 +344,12 @@ module tb_cgn_dw_env
         add_layer_blocks(layers.size() - 1, (t_len > 16) ? $urandom_range(t_len, 1) : t_len);
       end
     end
+    // empty commands must complete without reading
+    for (int n = 0; n < 3; n++) begin
+      new_layer(pick_channels(), 40, 15, 8, 0);
+      add_command(layers.size() - 1, $urandom_range(39), 0, 0, 1'b0);
+    end
+
     // random layers
     for (int n = 0; n < RandomLayers; n++) begin
       int channels = pick_channels();
