@@ -537,13 +537,13 @@ kernel      dw_kernel, 1 to 15
 dilation    dw_dilation, 1 to 8
 pad         dw_pad
 t_len       Input length T_in. Steps outside 0 to T_in - 1 are zero taps and are never read.
-t0, count   Output steps t0 to t0 + count - 1
+t0, count   Output steps t0 to t0 + count - 1, with count at most 1,023
 group       Channel group, channels group x A to group x A + A - 1. A map with C below A is one group.
 pbuf        Parameter buffer holding the depthwise parameters and weights
 ==========  ======================================================================================
 
 Each input word of the command is read once. Output step t of the group is written to word
-out_base / A + t x ceil(C / A) + group, with zero bytes for channels at or above C.
+out_base / A + (t - t0) x ceil(C / A) + group, with zero bytes for channels at or above C.
 
 The engine takes max(k, 4) cycles per quad at kernel k, so a command needs k / 4 cycles per output step for k of
 4 or more and one cycle per step for k of 3 or less. The time from the acceptance of a command to its done pulse is
