@@ -45,7 +45,7 @@ module cgn_vpu_dw
   localparam int unsigned SetupCycles = 5;
 
   // Output queue covers the tap pipeline, the shift register and the lanes
-  localparam int unsigned OutDepth = 32;
+  localparam int unsigned OutDepth = 1 << $clog2(LaneStages + 24);
   localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
 
   typedef logic signed [StepWidth-1:0] step_t;
