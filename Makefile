@@ -27,11 +27,8 @@ TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire
 TOP_TESTS_DEFAULT ?= smoke slot_swap perf short_chunks dw_narrow dw_edge dw_stride_reject
 
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
-#   dw_narrow, dw_edge (small), dw_stride_reject  VERIFY still refuses DWPW layers below ArrayDim (new depthwise
-#                                                 engine and sequencer not merged)
-#   numpy_beam                                    94.4 % of chunks decode as the float64 search does, 98 % required
-KNOWN_FAIL ?= small_dw_narrow small_dw_edge small_dw_stride_reject default_dw_narrow default_dw_stride_reject \
-              numpy_beam
+#   numpy_beam  fewer than 98 % of chunks decode as the float64 search does
+KNOWN_FAIL ?= numpy_beam
 
 .PHONY: all lint elab test unit top numpy selftest formal mutants clean
 

@@ -429,7 +429,9 @@ differs) or PROGRAM (a rule is broken).
   (dw_kernel - 1) x dw_dilation. A DWPW layer with any other stride gives PROGRAM. Any cin from 1 to 256 is accepted.
 * Residual is used only with cout of at least ArrayDim.
 * Region bases are multiples of ArrayDim, and every region, sized for MaxSamples samples, ends at or below the
-  staging area (section 8.1). The depthwise region is sized as 2 x AccDepth steps of ceil(cin / A) x A bytes.
+  staging area (section 8.1). The depthwise region is sized as T
+  steps of ceil(cin / A) x A bytes when the layer's input length T for MaxSamples samples is at most AccDepth, and as
+  2 x AccDepth steps otherwise, because a layer of one time block writes only the first half.
 
 The slot's sample limit, min(MaxSamples, MaxFrames x product of the strides), is computed by VERIFY.
 

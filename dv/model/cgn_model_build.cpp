@@ -250,10 +250,8 @@ bool place_regions(std::vector<Layer>& layers, const BuildCfg& cfg, bool separat
   for (size_t l = 0; l < layers.size(); ++l) {
     const Layer& layer = layers[l];
     if (layer.op == kOpDwpw) {
-      // Room for the whole map or two near-equal time blocks, whichever is larger
-      uint64_t blocks = (steps + cfg.acc_depth - 1) / cfg.acc_depth;
-      uint64_t block = (steps + blocks - 1) / blocks;
-      uint64_t rows = std::max<uint64_t>(steps, 2 * block);
+      // One time block uses the first half only, longer maps both halves of AccDepth steps
+      uint64_t rows = steps <= cfg.acc_depth ? steps : 2 * uint64_t(cfg.acc_depth);
       dw_sizes[l] = round_up(rows * dw_row_bytes(layer.cin, a), a);
       dw_size = std::max<uint64_t>(dw_size, dw_sizes[l]);
     }

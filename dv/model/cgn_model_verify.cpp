@@ -92,7 +92,8 @@ VerifyOutcome program_check(uint64_t model_addr, const BuildCfg& cfg) {
       return refuse(l, "output region");
     if (rec.residual && !region_fits(rec.res_base, t_out, row_bytes(rec.cout, a), a, staging))
       return refuse(l, "residual region");
-    if (dwpw && !region_fits(rec.dw_base, steps, dw_row_bytes(rec.cin, a), a, staging))
+    uint64_t dw_steps = steps <= cfg.acc_depth ? steps : 2 * uint64_t(cfg.acc_depth);
+    if (dwpw && !region_fits(rec.dw_base, dw_steps, dw_row_bytes(rec.cin, a), a, staging))
       return refuse(l, "depthwise region");
     steps = t_out;
   }

@@ -65,6 +65,11 @@ module cgn_mtab_check
     return ((bytes + row_t'(ArrayDim - 1)) >> WordShift) << WordShift;
   endfunction
 
+  // One time block uses only the first depthwise half
+  function automatic step_t dw_steps(step_t steps_in);
+    return (steps_in <= step_t'(Cfg.AccDepth)) ? steps_in : step_t'(2 * Cfg.AccDepth);
+  endfunction
+
   function automatic logic aligned(logic [WordShift-1:0] base_low);
     return (base_low == '0);
   endfunction
@@ -269,7 +274,7 @@ module cgn_mtab_check
       c_dw_base_q  <= b_dw_base_q;
       c_in_size_q  <= size_t'(b_in_row_q * b_steps_in_q);
       c_out_size_q <= size_t'(b_out_row_q * b_steps_out_q);
-      c_dw_size_q  <= size_t'(word_row(b_in_row_q) * (2 * Cfg.AccDepth));
+      c_dw_size_q  <= size_t'(word_row(b_in_row_q) * dw_steps(b_steps_in_q));
     end
   end
 

@@ -268,7 +268,8 @@ module tb_cgn_mtab;
       end
       if (rec.op == 1) begin
         if (rec.dw_base % Dim != 0) ok = 1'b0;
-        if (rec.dw_base + 2 * Cfg.AccDepth * row_bytes((cin + Dim - 1) / Dim * Dim) > StagingBase) ok = 1'b0;
+        if (rec.dw_base + ((steps_in <= Cfg.AccDepth) ? steps_in : 2 * Cfg.AccDepth)
+            * row_bytes((cin + Dim - 1) / Dim * Dim) > StagingBase) ok = 1'b0;
       end
       prev_cout = cout;
       steps_in  = steps_out;
