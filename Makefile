@@ -32,12 +32,9 @@ TOP_SEEDED ?= random slot_churn
 TOP_SEEDS  ?= 1 2 3
 
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
-#   dw_narrow, dw_edge (small), dw_stride_reject  VERIFY still refuses DWPW layers below ArrayDim (new depthwise
-#                                                 engine and sequencer not merged)
-#   numpy_beam                                    94.4 % of chunks decode as the float64 search does, 98 % required
-#   cmd_refused                                   CMD_REFUSED and SLOT_REFUSED also count RANGE and BUSY results
-KNOWN_FAIL ?= small_dw_narrow small_dw_edge small_dw_stride_reject default_dw_narrow default_dw_stride_reject \
-              numpy_beam small_cmd_refused
+#   numpy_beam   fewer than 98 % of chunks decode as the float64 search does
+#   cmd_refused  CMD_REFUSED and SLOT_REFUSED also count RANGE and BUSY results
+KNOWN_FAIL ?= numpy_beam small_cmd_refused
 
 .PHONY: all lint elab test unit top numpy selftest binaries formal mutants clean \
         $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
