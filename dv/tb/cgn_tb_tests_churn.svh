@@ -23,6 +23,7 @@ int unsigned      net_kind        [4];
 int unsigned      last_post_slot;
 bit               stream_done;
 bit               trace;
+bit               polling;
 
 // -----------------------------------------------------------------------------
 // random
@@ -319,6 +320,7 @@ task automatic churn_wait_engine(int unsigned timeout = 2000000);
   longint unsigned limit = vif.cycle + timeout;
   while (slots.engine_busy() && vif.cycle < limit) begin
     host.wait_cycles(64);
+    churn_poll();
     churn_sync();
   end
   tb_check(!slots.engine_busy(), "LOAD or VERIFY never ended");
@@ -328,6 +330,7 @@ task automatic churn_wait_empty(int unsigned slot, int unsigned timeout = 200000
   longint unsigned limit = vif.cycle + timeout;
   while (slots.state[slot] != SlotEmpty && vif.cycle < limit) begin
     host.wait_cycles(64);
+    churn_poll();
     churn_sync();
   end
   tb_check(slots.state[slot] == SlotEmpty, $sformatf("slot %0d never became EMPTY", slot));
@@ -439,10 +442,13 @@ function void churn_expect(cgn_tb_chunk chunk, cgn_cpl_t cpl);
   end
 endfunction
 
+// Both processes poll, so a full completion ring never holds a reference; one poll runs at a time.
 task automatic churn_poll();
   cgn_cpl_t    cpl;
   bit          found;
   int unsigned index;
+  if (polling) return;
+  polling = 1;
   do begin
     bit phase = host.cq_phase;
     host.poll_cpl(cpl, found, index);
@@ -455,6 +461,7 @@ task automatic churn_poll();
       sb.check(cpl, index, phase, vif.cycle);
     end
   end while (found);
+  polling = 0;
 endtask
 
 task automatic churn_drain(longint unsigned timeout = 0);
