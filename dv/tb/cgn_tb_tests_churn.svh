@@ -547,12 +547,20 @@ task automatic churn_same_cycle();
   if (slots.state[0] != SlotValid) churn_bring_up(0);
   host.wait_cycles(500);
 
-  desc = make_desc(0, 64, 0);
-  t0 = vif.cycle;
-  churn_submit(desc);
-  while (!acquire_cycle.exists(desc.tag) && vif.cycle < t0 + 100000) host.wait_cycles(1);
-  dispatch_delay = acquire_cycle.exists(desc.tag) ? acquire_cycle[desc.tag] - t0 : 0;
-  churn_drain();
+  // The shortest of three delays, because a leftover fetch can delay one of them
+  dispatch_delay = ForeverCycle;
+  for (int i = 0; i < 3; i++) begin
+    desc = make_desc(0, 64, 0);
+    t0   = vif.cycle;
+    churn_submit(desc);
+    while (!acquire_cycle.exists(desc.tag) && vif.cycle < t0 + 100000) host.wait_cycles(1);
+    if (acquire_cycle.exists(desc.tag) && acquire_cycle[desc.tag] - t0 < dispatch_delay) begin
+      dispatch_delay = acquire_cycle[desc.tag] - t0;
+    end
+    churn_drain();
+    host.wait_cycles(300);
+  end
+  if (dispatch_delay == ForeverCycle) dispatch_delay = 0;
   churn_sync();
   index = slot_cmd_log.size();
   t0 = vif.cycle;
