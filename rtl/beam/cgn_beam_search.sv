@@ -55,7 +55,8 @@ module cgn_beam_search
   class_t                            slot_q;
   vec_t                              y_q;
 
-  cgn_beam_entry_t                   surv_q         [Depth];
+  cgn_beam_entry_t                   surv           [Depth];
+  cgn_beam_entry_t                   surv_sel;
   count_t                            count_q;
   logic            [      Depth-1:0] match_q        [Depth];
 
@@ -222,26 +223,36 @@ module cgn_beam_search
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (start_i && state_q == SearchIdle) begin
-      surv_q[0] <= '{
-          hash: hash_empty(HashWidth),
-          parent_hash: '0,
-          last: '0,
-          pb: LogOne,
-          pnb: LogZero,
-          score: LogOne,
-          parent: '0,
-          emit: '0
-      };
-    end else if (form) begin
-      for (int q = 0; q < Depth; q++) begin
-        surv_q[q]       <= entry_i[q];
-        surv_q[q].pb    <= renorm_logp(entry_i[q].pb, entry_i[0].score);
-        surv_q[q].pnb   <= renorm_logp(entry_i[q].pnb, entry_i[0].score);
-        surv_q[q].score <= renorm_logp(entry_i[q].score, entry_i[0].score);
+  // One register per survivor, never an indexed array, so synthesis keeps them
+  // as flops for the parallel fold reads
+  for (genvar q = 0; q < Depth; q++) begin : g_surv
+    cgn_beam_entry_t entry_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_q <= '0;
+      end else if (start_i && state_q == SearchIdle) begin
+        if (q == 0) begin
+          entry_q <= '{
+              hash: hash_empty(HashWidth),
+              parent_hash: '0,
+              last: '0,
+              pb: LogOne,
+              pnb: LogZero,
+              score: LogOne,
+              parent: '0,
+              emit: '0
+          };
+        end
+      end else if (form) begin
+        entry_q       <= entry_i[q];
+        entry_q.pb    <= renorm_logp(entry_i[q].pb, entry_i[0].score);
+        entry_q.pnb   <= renorm_logp(entry_i[q].pnb, entry_i[0].score);
+        entry_q.score <= renorm_logp(entry_i[q].score, entry_i[0].score);
       end
     end
+
+    assign surv[q] = entry_q;
   end
 
   // Fold sources, stable from the second cycle of a frame on
@@ -255,11 +266,11 @@ module cgn_beam_search
       drop   = '0;
       for (int p = 0; p < Depth; p++) begin
         if (match_q[q][p]) begin
-          base   = base | ((surv_q[p].last == surv_q[q].last) ? surv_q[p].pb : surv_q[p].score);
+          base   = base | ((surv[p].last == surv[q].last) ? surv[p].pb : surv[p].score);
           parent = parent | rank_t'(p);
         end
         if (match_q[p][q]) begin
-          drop[surv_q[p].last] = 1'b1;
+          drop[surv[p].last] = 1'b1;
         end
       end
       fold_base_q[q]   <= base;
@@ -290,6 +301,15 @@ module cgn_beam_search
   // ---------------------------------------------------------------------------
   // Stage A: survivor select
   // ---------------------------------------------------------------------------
+  always_comb begin
+    surv_sel = '0;
+    for (int q = 0; q < Depth; q++) begin
+      if (rank_q == rank_t'(q)) begin
+        surv_sel = surv_sel | surv[q];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q <= 1'b0;
@@ -302,7 +322,7 @@ module cgn_beam_search
     if (issue) begin
       a_rank_q <= rank_q;
       a_slot_q <= slot_q;
-      a_surv_q <= surv_q[rank_q];
+      a_surv_q <= surv_sel;
     end
   end
 
