@@ -170,13 +170,26 @@ module cgn_trace
   // Back-pointer banks
   // ---------------------------------------------------------------------------
   for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+    frame_t rd_addr_q;
+
+    // Each bank has its own copy of the walk address, without reset or other
+    // loads, because its macro address pins are invisible to the synthesis
+    // buffering and would otherwise hang off the walk counter.
+    always_ff @(posedge clk_i) begin
+      if (start && (dec_done_chunk_i.bank == b[0])) begin
+        rd_addr_q <= frame_t'(dec_done_chunk_i.frames - 1'b1);
+      end else if (walk_issue && (chunk_q.bank == b[0])) begin
+        rd_addr_q <= rd_addr_q - 1'b1;
+      end
+    end
+
     cgn_ram_1r1w #(
         .Width(BpWidth),
         .Depth(Cfg.MaxFrames)
     ) u_ram (
         .clk_i    (clk_i),
         .rd_en_i  (walk_issue && (chunk_q.bank == b[0])),
-        .rd_addr_i(walk_issue_q[FrameWidth-2:0]),
+        .rd_addr_i(rd_addr_q),
         .rd_data_o(bp_rd_data[b]),
         .wr_en_i  (bp_we_i && (bp_bank_i == b[0])),
         .wr_addr_i(bp_frame_i),
@@ -531,6 +544,12 @@ module cgn_trace
   a_bp_write_idle_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bp_we_i && state_q == TraceWalk |-> bp_bank_i != chunk_q.bank);
+
+  for (genvar b = 0; b < NumBanks; b++) begin : g_assert_bank
+    a_rd_addr :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      walk_issue && chunk_q.bank == b[0] |-> g_bank[b].rd_addr_q == walk_issue_q[FrameWidth-2:0]);
+  end
 
   a_walk_rank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
