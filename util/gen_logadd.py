@@ -45,22 +45,20 @@ def render() -> str:
         f"    output logic [{SLOPE_BITS - 1:>2}:0] slope_o",
         ");",
         "",
-        "  always_comb begin",
-        "    case (index_i)",
     ]
-    for i in range(ENTRIES):
-        lines.append(
-            f"      8'd{i}: {{value_o, slope_o}} = "
-            f"{{{VALUE_BITS}'d{entry(i)}, {SLOPE_BITS}'d{slope(i)}}};"
-        )
-    lines += [
-        "      default: {value_o, slope_o} = '0;",
-        "    endcase",
-        "  end",
-        "",
-        "endmodule",
-        "",
-    ]
+    # Value and step are two tables, because synthesis reads each case
+    # statement as a ROM and a single 256 x 20 one is above its memory limit
+    for name, bits, column in (("value_o", VALUE_BITS, entry), ("slope_o", SLOPE_BITS, slope)):
+        lines += ["  always_comb begin", "    case (index_i)"]
+        for i in range(ENTRIES):
+            lines.append(f"      8'd{i}: {name} = {bits}'d{column(i)};")
+        lines += [
+            f"      default: {name} = '0;",
+            "    endcase",
+            "  end",
+            "",
+        ]
+    lines += ["endmodule", ""]
     return "\n".join(lines)
 
 
