@@ -96,7 +96,7 @@ module cgn_trace
   logic                             walk_valid_q;
   frame_t                           walk_frame_q;
   rank_t                            rank_q;
-  logic            [   BpWidth-1:0] bp_rd_data     [NumBanks];
+  logic            [   BpWidth-1:0] bp_rd_data      [NumBanks];
   logic            [   BpWidth-1:0] walk_word;
   logic            [EntryWidth-1:0] walk_entry;
   class_t                           walk_class;
@@ -116,8 +116,13 @@ module cgn_trace
   logic                             p3_base_q;
   frame_t                           p3_frame_q;
   logic            [           7:0] p3_ascii_q;
+  logic            [           7:0] p3_qual_index_q;
+  logic                             p4_valid_q;
+  logic                             p4_base_q;
+  frame_t                           p4_frame_q;
+  logic            [           7:0] p4_ascii_q;
   logic            [           7:0] qual_index;
-  logic            [           7:0] p3_byte;
+  logic            [           7:0] p4_byte;
 
   // Beat assembly
   logic            [  BeatBits-1:0] beat_q;
@@ -368,7 +373,7 @@ module cgn_trace
   // Two free beat slots are kept, one for a beat completing in the pipeline
   assign fwd_issue = (state_q == TraceData) && (fwd_issue_q != chunk_q.frames) &&
                      (beats_sent_q != section_beats) && (beat_count <= CountWidth'(BeatDepth - 2));
-  assign fwd_idle = !(fwd_issue || p1_valid_q || p2_valid_q || p3_valid_q);
+  assign fwd_idle = !(fwd_issue || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,6 +381,7 @@ module cgn_trace
       p1_valid_q  <= 1'b0;
       p2_valid_q  <= 1'b0;
       p3_valid_q  <= 1'b0;
+      p4_valid_q  <= 1'b0;
     end else begin
       if (req_fire) begin
         fwd_issue_q <= '0;
@@ -385,6 +391,7 @@ module cgn_trace
       p1_valid_q <= fwd_issue;
       p2_valid_q <= p1_valid_q;
       p3_valid_q <= p2_valid_q;
+      p4_valid_q <= p3_valid_q;
     end
   end
 
@@ -396,6 +403,9 @@ module cgn_trace
     p3_frame_q <= p2_frame_q;
     p3_base_q  <= p2_base_q;
     p3_ascii_q <= p2_ascii_q;
+    p4_frame_q <= p3_frame_q;
+    p4_base_q  <= p3_base_q;
+    p4_ascii_q <= p3_ascii_q;
   end
 
   assign lp_rd_valid_o = p1_valid_q && (section_q == SectionQuals) && (path_rd_data != '0);
@@ -416,11 +426,17 @@ module cgn_trace
     end
   end
 
-  assign qual_req_valid_o = p2_valid_q && (section_q == SectionQuals) && p2_base_q;
-  assign qual_req_slot_o = chunk_q.chunk.slot;
-  assign qual_req_index_o = qual_index;
+  // The index is registered so that no path runs from the logit bank of the
+  // beam unit through this unit into the quality table
+  always_ff @(posedge clk_i) begin
+    p3_qual_index_q <= qual_index;
+  end
 
-  assign p3_byte = (section_q == SectionQuals) ? qual_rsp_i : p3_ascii_q;
+  assign qual_req_valid_o = p3_valid_q && (section_q == SectionQuals) && p3_base_q;
+  assign qual_req_slot_o = chunk_q.chunk.slot;
+  assign qual_req_index_o = p3_qual_index_q;
+
+  assign p4_byte = (section_q == SectionQuals) ? qual_rsp_i : p4_ascii_q;
 
   // ---------------------------------------------------------------------------
   // Beat assembly
@@ -429,13 +445,13 @@ module cgn_trace
     beat_data = beat_q;
     beat_push = 1'b0;
     beat_last = 1'b0;
-    if (p3_valid_q) begin
+    if (p4_valid_q) begin
       if (section_q == SectionMoves) begin
-        beat_data[p3_frame_q[MoveIdxBits-1:0]] = p3_base_q;
-        beat_push = (p3_frame_q[MoveIdxBits-1:0] == '1) ||
-                    (count_t'(p3_frame_q) + 1'b1 == chunk_q.frames);
-      end else if (p3_base_q) begin
-        beat_data[placed_q[ByteIdxBits-1:0]*8+:8] = p3_byte;
+        beat_data[p4_frame_q[MoveIdxBits-1:0]] = p4_base_q;
+        beat_push = (p4_frame_q[MoveIdxBits-1:0] == '1) ||
+                    (count_t'(p4_frame_q) + 1'b1 == chunk_q.frames);
+      end else if (p4_base_q) begin
+        beat_data[placed_q[ByteIdxBits-1:0]*8+:8] = p4_byte;
         beat_push = (placed_q[ByteIdxBits-1:0] == '1) || (placed_q + 1'b1 == bases_q);
       end
     end
@@ -452,7 +468,7 @@ module cgn_trace
       placed_q     <= '0;
       beats_sent_q <= '0;
     end else begin
-      if (p3_valid_q && p3_base_q && section_q != SectionMoves) begin
+      if (p4_valid_q && p4_base_q && section_q != SectionMoves) begin
         placed_q <= placed_q + 1'b1;
       end
       if (beat_push) begin
