@@ -223,8 +223,8 @@ module cgn_beam_search
     end
   end
 
-  // One register per survivor, never an indexed array, so synthesis keeps them
-  // as flops for the parallel fold reads
+  // Survivors are separate registers rather than an array, because synthesis
+  // turns an array with an indexed read into a memory
   for (genvar q = 0; q < Depth; q++) begin : g_surv
     cgn_beam_entry_t entry_q;
 
