@@ -27,11 +27,13 @@ module cgn_spad
   output logic [Cfg.ArrayDim*8-1:0] rr_rsp_rdata_o,
   input  logic                      dw_req_valid_i,
   output logic                      dw_req_ready_o,
-  input  logic                      dw_req_we_i,
   input  spad_addr_t                dw_req_addr_i,
-  input  logic [Cfg.ArrayDim*8-1:0] dw_req_wdata_i,
   output logic                      dw_rsp_valid_o,
   output logic [Cfg.ArrayDim*8-1:0] dw_rsp_rdata_o,
+  input  logic                      dw_wr_valid_i,
+  output logic                      dw_wr_ready_o,
+  input  spad_addr_t                dw_wr_addr_i,
+  input  logic [Cfg.ArrayDim*8-1:0] dw_wr_wdata_i,
   input  logic                      sg_req_valid_i,
   output logic                      sg_req_ready_o,
   input  logic                      sg_req_we_i,
@@ -51,7 +53,7 @@ module cgn_spad
   localparam int unsigned RowWidth      = $clog2(BankDepth);
   localparam int unsigned StreamDepth   = 2;
   localparam int unsigned CountWidth    = $clog2(StreamDepth + 1);
-  localparam int unsigned NumShared     = 4;
+  localparam int unsigned NumShared     = 5;
   localparam int unsigned RankWidth     = $clog2(NumShared);
   localparam int unsigned StarveLimit   = 8;
   localparam int unsigned WaitBound     = StarveLimit + NumShared - 1;
@@ -74,15 +76,16 @@ module cgn_spad
     row_t  row;
   } rd_entry_t;
 
-  // Requesters, the window ports first
+  // Requesters, the window ports first and the readers last
   typedef enum int unsigned {
-    ReqWinLo = 0,
-    ReqWinHi = 1,
-    ReqPw    = 2,
-    ReqRr    = 3,
-    ReqDw    = 4,
-    ReqSg    = 5,
-    NumReq   = 6
+    ReqWinLo   = 0,
+    ReqWinHi   = 1,
+    ReqPw      = 2,
+    ReqDwWrite = 3,
+    ReqRr      = 4,
+    ReqDwRead  = 5,
+    ReqSg      = 6,
+    NumReq     = 7
   } req_e;
 
   // ---------------------------------------------------------------------------
@@ -115,15 +118,18 @@ module cgn_spad
   word_t             req_wdata [NumReq];
 
   wr_entry_t pw_in;
-  wr_entry_t dw_in;
+  wr_entry_t dww_in;
   wr_entry_t sg_in;
   rd_entry_t rr_in;
+  rd_entry_t dwr_in;
   wr_entry_t pw_head;
-  wr_entry_t dw_head;
+  wr_entry_t dww_head;
   wr_entry_t sg_head;
   rd_entry_t rr_head;
+  rd_entry_t dwr_head;
 
   logic [CountWidth-1:0] pw_count;
+  logic [CountWidth-1:0] dww_count;
 
   always_comb begin
     pw_in.we    = 1'b1;
@@ -131,10 +137,10 @@ module cgn_spad
     pw_in.row   = row_of(word_addr_t'(pw_req_addr_i));
     pw_in.wdata = pw_req_wdata_i;
 
-    dw_in.we    = dw_req_we_i;
-    dw_in.bank  = bank_of(word_addr_t'(dw_req_addr_i));
-    dw_in.row   = row_of(word_addr_t'(dw_req_addr_i));
-    dw_in.wdata = dw_req_wdata_i;
+    dww_in.we    = 1'b1;
+    dww_in.bank  = bank_of(word_addr_t'(dw_wr_addr_i));
+    dww_in.row   = row_of(word_addr_t'(dw_wr_addr_i));
+    dww_in.wdata = dw_wr_wdata_i;
 
     sg_in.we    = sg_req_we_i;
     sg_in.bank  = bank_of(word_addr_t'(sg_req_addr_i));
@@ -143,6 +149,9 @@ module cgn_spad
 
     rr_in.bank  = bank_of(word_addr_t'(rr_req_addr_i));
     rr_in.row   = row_of(word_addr_t'(rr_req_addr_i));
+
+    dwr_in.bank = bank_of(word_addr_t'(dw_req_addr_i));
+    dwr_in.row  = row_of(word_addr_t'(dw_req_addr_i));
   end
 
   cgn_fifo #(
@@ -183,16 +192,32 @@ module cgn_spad
   cgn_fifo #(
     .T     (wr_entry_t),
     .Depth (StreamDepth)
-  ) u_dw_fifo (
+  ) u_dww_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .in_valid_i  (dw_wr_valid_i),
+    .in_ready_o  (dw_wr_ready_o),
+    .in_data_i   (dww_in),
+    .out_valid_o (req_valid[ReqDwWrite]),
+    .out_ready_i (req_gnt[ReqDwWrite]),
+    .out_data_o  (dww_head),
+    .count_o     (dww_count)
+  );
+
+  cgn_fifo #(
+    .T     (rd_entry_t),
+    .Depth (StreamDepth)
+  ) u_dwr_fifo (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (1'b0),
     .in_valid_i  (dw_req_valid_i),
     .in_ready_o  (dw_req_ready_o),
-    .in_data_i   (dw_in),
-    .out_valid_o (req_valid[ReqDw]),
-    .out_ready_i (req_gnt[ReqDw]),
-    .out_data_o  (dw_head),
+    .in_data_i   (dwr_in),
+    .out_valid_o (req_valid[ReqDwRead]),
+    .out_ready_i (req_gnt[ReqDwRead]),
+    .out_data_o  (dwr_head),
     // Occupancy is not needed
     /* verilator lint_off PINCONNECTEMPTY */
     .count_o     ()
@@ -267,10 +292,15 @@ module cgn_spad
     req_row[ReqRr]   = rr_head.row;
     req_wdata[ReqRr] = '0;
 
-    req_we[ReqDw]    = dw_head.we;
-    req_bank[ReqDw]  = dw_head.bank;
-    req_row[ReqDw]   = dw_head.row;
-    req_wdata[ReqDw] = dw_head.wdata;
+    req_we[ReqDwWrite]    = dww_head.we;
+    req_bank[ReqDwWrite]  = dww_head.bank;
+    req_row[ReqDwWrite]   = dww_head.row;
+    req_wdata[ReqDwWrite] = dww_head.wdata;
+
+    req_we[ReqDwRead]    = 1'b0;
+    req_bank[ReqDwRead]  = dwr_head.bank;
+    req_row[ReqDwRead]   = dwr_head.row;
+    req_wdata[ReqDwRead] = '0;
 
     req_we[ReqSg]    = sg_head.we;
     req_bank[ReqSg]  = sg_head.bank;
@@ -290,15 +320,26 @@ module cgn_spad
   // Entry [other][shared] is set when stream other outranks stream shared
   typedef logic [NumShared-1:0][NumShared-1:0] beats_t;
 
+  // Rank of a stream, its distance after the rotating head modulo NumShared
+  function automatic logic [RankWidth:0] rank_of(logic [RankWidth-1:0] stream,
+                                                 logic [RankWidth-1:0] rotate);
+    logic [RankWidth:0] lifted;
+    lifted = (RankWidth + 1)'(stream);
+    if (stream < rotate) begin
+      lifted = lifted + (RankWidth + 1)'(NumShared);
+    end
+    return lifted - (RankWidth + 1)'(rotate);
+  endfunction
+
   function automatic beats_t rank_streams(logic [NumShared-1:0] urgent,
                                           logic [RankWidth-1:0] rotate);
     beats_t beats;
     for (int shared = 0; shared < NumShared; shared++) begin
       for (int other = 0; other < NumShared; other++) begin
-        logic [RankWidth-1:0] rank_shared;
-        logic [RankWidth-1:0] rank_other;
-        rank_shared = RankWidth'(shared) - rotate;
-        rank_other  = RankWidth'(other) - rotate;
+        logic [RankWidth:0] rank_shared;
+        logic [RankWidth:0] rank_other;
+        rank_shared = rank_of(RankWidth'(shared), rotate);
+        rank_other  = rank_of(RankWidth'(other), rotate);
         if (urgent[other] != urgent[shared]) begin
           beats[other][shared] = urgent[other];
         end else begin
@@ -359,7 +400,7 @@ module cgn_spad
   end
 
   // Wait counters and next ranks
-  assign rotate_d = rotate_q + 1'b1;
+  assign rotate_d = (rotate_q == RankWidth'(NumShared - 1)) ? '0 : rotate_q + 1'b1;
 
   always_comb begin
     for (int shared = 0; shared < NumShared; shared++) begin
@@ -470,37 +511,30 @@ module cgn_spad
 
   assign rr_rsp_valid_o = rsp_valid_q[ReqRr];
   assign rr_rsp_rdata_o = rsp_data_q[ReqRr];
-  assign dw_rsp_valid_o = rsp_valid_q[ReqDw];
-  assign dw_rsp_rdata_o = rsp_data_q[ReqDw];
+  assign dw_rsp_valid_o = rsp_valid_q[ReqDwRead];
+  assign dw_rsp_rdata_o = rsp_data_q[ReqDwRead];
   assign sg_rsp_valid_o = rsp_valid_q[ReqSg];
   assign sg_rsp_rdata_o = rsp_data_q[ReqSg];
 
   // ---------------------------------------------------------------------------
   // Pending writes
   // ---------------------------------------------------------------------------
-  logic [CountWidth-1:0] dw_writes_q;
   logic [CountWidth-1:0] sg_writes_q;
-  logic                  dw_write_in;
   logic                  sg_write_in;
-  logic                  dw_write_out;
   logic                  sg_write_out;
 
-  assign dw_write_in  = dw_req_valid_i && dw_req_ready_o && dw_req_we_i;
   assign sg_write_in  = sg_req_valid_i && sg_req_ready_o && sg_req_we_i;
-  assign dw_write_out = req_gnt[ReqDw] && dw_head.we;
   assign sg_write_out = req_gnt[ReqSg] && sg_head.we;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dw_writes_q <= '0;
       sg_writes_q <= '0;
     end else begin
-      dw_writes_q <= dw_writes_q + CountWidth'(dw_write_in) - CountWidth'(dw_write_out);
       sg_writes_q <= sg_writes_q + CountWidth'(sg_write_in) - CountWidth'(sg_write_out);
     end
   end
 
-  assign wr_empty_o = (pw_count == '0) && (dw_writes_q == '0) && (sg_writes_q == '0);
+  assign wr_empty_o = (pw_count == '0) && (dww_count == '0) && (sg_writes_q == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -534,9 +568,15 @@ module cgn_spad
   a_dw_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dw_req_valid_i && !dw_req_ready_o |=> dw_req_valid_i && $stable(
-      dw_req_we_i
-  ) && $stable(
       dw_req_addr_i
+  ));
+
+  a_dww_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dw_wr_valid_i && !dw_wr_ready_o |=> dw_wr_valid_i && $stable(
+      dw_wr_addr_i
+  ) && $stable(
+      dw_wr_wdata_i
   ));
 
   a_sg_stable :
@@ -559,12 +599,13 @@ module cgn_spad
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     dw_req_valid_i |-> dw_req_addr_i < SpadAddrWidth'(NumWords));
 
+  a_dww_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dw_wr_valid_i |-> dw_wr_addr_i < SpadAddrWidth'(NumWords));
+
   a_sg_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sg_req_valid_i |-> sg_req_addr_i < SpadAddrWidth'(NumWords));
-
-  a_dw_writes_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) dw_writes_q <= CountWidth'(StreamDepth));
 
   a_sg_writes_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sg_writes_q <= CountWidth'(StreamDepth));
@@ -573,6 +614,22 @@ module cgn_spad
   a_win_lo_granted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid[ReqWinLo] && !req_gnt[ReqWinLo] |-> |(urgent_q & req_valid[NumReq-1:ReqPw]));
+
+  // The window reader waits for at most one grant of every shared stream
+  logic [WaitWidth-1:0] win_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_wait_q <= '0;
+    end else if (!(|win_rd_valid) || (|req_gnt[ReqWinHi:ReqWinLo])) begin
+      win_wait_q <= '0;
+    end else if (win_wait_q != '1) begin
+      win_wait_q <= win_wait_q + 1'b1;
+    end
+  end
+
+  a_win_wait_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) win_wait_q <= WaitWidth'(NumShared));
 
   // A stream is granted before it has been refused WaitBound + 1 times
   for (genvar shared = 0; shared < NumShared; shared++) begin : g_wait_asserts

@@ -203,11 +203,14 @@ module cgn_top
 
   logic              dw_req_valid;
   logic              dw_req_ready;
-  logic              dw_req_we;
   spad_addr_t        dw_req_addr;
-  logic [VecWidth-1:0] dw_req_wdata;
   logic              dw_rsp_valid;
   logic [VecWidth-1:0] dw_rsp_rdata;
+
+  logic              dw_wr_valid;
+  logic              dw_wr_ready;
+  spad_addr_t        dw_wr_addr;
+  logic [VecWidth-1:0] dw_wr_wdata;
 
   logic              sg_req_valid;
   logic              sg_req_ready;
@@ -539,11 +542,13 @@ module cgn_top
     .rr_rsp_rdata_o  (rr_rsp_rdata),
     .dw_req_valid_i  (dw_req_valid),
     .dw_req_ready_o  (dw_req_ready),
-    .dw_req_we_i     (dw_req_we),
     .dw_req_addr_i   (dw_req_addr),
-    .dw_req_wdata_i  (dw_req_wdata),
     .dw_rsp_valid_o  (dw_rsp_valid),
     .dw_rsp_rdata_o  (dw_rsp_rdata),
+    .dw_wr_valid_i   (dw_wr_valid),
+    .dw_wr_ready_o   (dw_wr_ready),
+    .dw_wr_addr_i    (dw_wr_addr),
+    .dw_wr_wdata_i   (dw_wr_wdata),
     .sg_req_valid_i  (sg_req_valid),
     .sg_req_ready_o  (sg_req_ready),
     .sg_req_we_i     (sg_req_we),
@@ -673,11 +678,13 @@ module cgn_top
     .rr_rsp_rdata_i   (rr_rsp_rdata),
     .dw_req_valid_o   (dw_req_valid),
     .dw_req_ready_i   (dw_req_ready),
-    .dw_req_we_o      (dw_req_we),
     .dw_req_addr_o    (dw_req_addr),
-    .dw_req_wdata_o   (dw_req_wdata),
     .dw_rsp_valid_i   (dw_rsp_valid),
     .dw_rsp_rdata_i   (dw_rsp_rdata),
+    .dw_wr_valid_o    (dw_wr_valid),
+    .dw_wr_ready_i    (dw_wr_ready),
+    .dw_wr_addr_o     (dw_wr_addr),
+    .dw_wr_wdata_o    (dw_wr_wdata),
     .logit_valid_o    (logit_valid),
     .logit_lane_o     (logit_lane),
     .logit_bank_o     (logit_bank),

@@ -40,11 +40,13 @@ module cgn_vpu
   input  logic           [       Cfg.ArrayDim*8-1:0] rr_rsp_rdata_i,
   output logic                                       dw_req_valid_o,
   input  logic                                       dw_req_ready_i,
-  output logic                                       dw_req_we_o,
   output spad_addr_t                                 dw_req_addr_o,
-  output logic           [       Cfg.ArrayDim*8-1:0] dw_req_wdata_o,
   input  logic                                       dw_rsp_valid_i,
   input  logic           [       Cfg.ArrayDim*8-1:0] dw_rsp_rdata_i,
+  output logic                                       dw_wr_valid_o,
+  input  logic                                       dw_wr_ready_i,
+  output spad_addr_t                                 dw_wr_addr_o,
+  output logic           [       Cfg.ArrayDim*8-1:0] dw_wr_wdata_o,
   output logic                                       logit_valid_o,
   output logic           [            LaneWidth-1:0] logit_lane_o,
   output logic                                       logit_bank_o,
@@ -546,11 +548,13 @@ module cgn_vpu
     .prm_weight_i  (dw_weight),
     .req_valid_o   (dw_req_valid_o),
     .req_ready_i   (dw_req_ready_i),
-    .req_we_o      (dw_req_we_o),
     .req_addr_o    (dw_req_addr_o),
-    .req_wdata_o   (dw_req_wdata_o),
     .rsp_valid_i   (dw_rsp_valid_i),
-    .rsp_rdata_i   (dw_rsp_rdata_i)
+    .rsp_rdata_i   (dw_rsp_rdata_i),
+    .wr_valid_o    (dw_wr_valid_o),
+    .wr_ready_i    (dw_wr_ready_i),
+    .wr_addr_o     (dw_wr_addr_o),
+    .wr_wdata_o    (dw_wr_wdata_o)
   );
 
   // ---------------------------------------------------------------------------

@@ -25,11 +25,13 @@ module cgn_vpu_dw
   input  logic        [Cfg.ArrayDim*128-1:0] prm_weight_i,
   output logic                               req_valid_o,
   input  logic                               req_ready_i,
-  output logic                               req_we_o,
   output spad_addr_t                         req_addr_o,
-  output logic        [  Cfg.ArrayDim*8-1:0] req_wdata_o,
   input  logic                               rsp_valid_i,
-  input  logic        [  Cfg.ArrayDim*8-1:0] rsp_rdata_i
+  input  logic        [  Cfg.ArrayDim*8-1:0] rsp_rdata_i,
+  output logic                               wr_valid_o,
+  input  logic                               wr_ready_i,
+  output spad_addr_t                         wr_addr_o,
+  output logic        [  Cfg.ArrayDim*8-1:0] wr_wdata_o
 );
 
   localparam int unsigned Dim = Cfg.ArrayDim;
@@ -241,28 +243,20 @@ module cgn_vpu_dw
   );
 
   // ---------------------------------------------------------------------------
-  // Scratchpad port, writes first
+  // Scratchpad ports
   // ---------------------------------------------------------------------------
-  logic       read_lock_q;
   logic       write_go;
   logic       out_valid;
   out_entry_t out_head;
 
-  // A read that is offered stays offered until taken
-  assign req_valid_o = read_lock_q || out_valid || read_valid;
-  assign req_we_o    = !read_lock_q && out_valid;
-  assign req_addr_o  = req_we_o ? out_head.addr : read_addr;
-  assign req_wdata_o = out_head.data;
-  assign read_take   = req_valid_o && req_ready_i && !req_we_o;
-  assign write_go    = req_valid_o && req_ready_i && req_we_o;
+  assign req_valid_o = read_valid;
+  assign req_addr_o  = read_addr;
+  assign read_take   = req_valid_o && req_ready_i;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_lock_q <= 1'b0;
-    end else begin
-      read_lock_q <= req_valid_o && !req_ready_i && !req_we_o;
-    end
-  end
+  assign wr_valid_o  = out_valid;
+  assign wr_addr_o   = out_head.addr;
+  assign wr_wdata_o  = out_head.data;
+  assign write_go    = wr_valid_o && wr_ready_i;
 
   // ---------------------------------------------------------------------------
   // Window, four banks by step modulo four
@@ -611,9 +605,15 @@ module cgn_vpu_dw
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_o && !req_ready_i |=> req_valid_o && $stable(
-    req_we_o
-  ) && $stable(
     req_addr_o
+  ));
+
+  a_wr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
+    wr_addr_o
+  ) && $stable(
+    wr_wdata_o
   ));
 
   a_kernel_range :

@@ -43,11 +43,13 @@ module tb_cgn_dw_env
   logic        [  Dim*128-1:0] prm_weight;
   logic                        req_valid;
   logic                        req_ready;
-  logic                        req_we;
   spad_addr_t                  req_addr;
-  vec_t                        req_wdata;
   logic                        rsp_valid;
   vec_t                        rsp_rdata;
+  logic                        wr_valid;
+  logic                        wr_ready;
+  spad_addr_t                  wr_addr;
+  vec_t                        wr_wdata;
 
   cgn_vpu_dw #(
     .Cfg      (Cfg),
@@ -69,11 +71,13 @@ module tb_cgn_dw_env
     .prm_weight_i  (prm_weight),
     .req_valid_o   (req_valid),
     .req_ready_i   (req_ready),
-    .req_we_o      (req_we),
     .req_addr_o    (req_addr),
-    .req_wdata_o   (req_wdata),
     .rsp_valid_i   (rsp_valid),
-    .rsp_rdata_i   (rsp_rdata)
+    .rsp_rdata_i   (rsp_rdata),
+    .wr_valid_o    (wr_valid),
+    .wr_ready_i    (wr_ready),
+    .wr_addr_o     (wr_addr),
+    .wr_wdata_o    (wr_wdata)
   );
 
   // ---------------------------------------------------------------------------
@@ -394,6 +398,7 @@ module tb_cgn_dw_env
   bit          built;
   int unsigned stall_cmd;
   int unsigned stall_port;
+  int unsigned stall_write;
   int          latency_max;
   spad_addr_t  pending          [$];
   longint      due              [$];
@@ -451,6 +456,7 @@ module tb_cgn_dw_env
       dw        <= '0;
       dw_job    <= 0;
       req_ready <= 1'b0;
+      wr_ready  <= 1'b0;
       rsp_valid <= 1'b0;
       rsp_rdata <= '0;
       next_job         = 0;
@@ -459,6 +465,7 @@ module tb_cgn_dw_env
       cycle            = 0;
       stall_cmd        = 0;
       stall_port       = 0;
+      stall_write      = 0;
       latency_max      = 10;
       result_passed    = 0;
       result_failed    = 0;
@@ -470,6 +477,7 @@ module tb_cgn_dw_env
       if (!rate_phase() && (cycle % 500 == 1)) begin
         stall_cmd   = pick_stall();
         stall_port  = pick_stall();
+        stall_write = pick_stall();
         latency_max = $urandom_range(12, 1);
       end
 
@@ -521,7 +529,7 @@ module tb_cgn_dw_env
       end
 
       // Reads return in order, writes are checked against the reference
-      if (req_valid && req_ready && !req_we) begin
+      if (req_valid && req_ready) begin
         pending.push_back(req_addr);
         due.push_back(cycle + (rate_phase() ? 1 : longint'($urandom_range(latency_max, 1))));
       end
@@ -531,8 +539,8 @@ module tb_cgn_dw_env
         rsp_valid <= 1'b1;
         rsp_rdata <= read_word(jobs[running].layer, int'(pending.pop_front()));
       end
-      if (req_valid && req_ready && req_we) begin
-        automatic int addr = int'(req_addr);
+      if (wr_valid && wr_ready) begin
+        automatic int addr = int'(wr_addr);
         if (!expect_word.exists(addr) || (expect_word[addr].size() == 0)) begin
           result_failed++;
           if (reported++ < 8) begin
@@ -540,11 +548,11 @@ module tb_cgn_dw_env
           end
         end else begin
           automatic vec_t want = expect_word[addr].pop_front();
-          if (req_wdata !== want) begin
+          if (wr_wdata !== want) begin
             result_failed++;
             if (reported++ < 8) begin
               $display("[A=%0d] job %0d word %0d: got %h expected %h", Dim, running, addr,
-                       req_wdata, want);
+                       wr_wdata, want);
             end
           end else begin
             result_passed++;
@@ -552,6 +560,7 @@ module tb_cgn_dw_env
         end
       end
       req_ready <= rate_phase() || ($urandom_range(99) >= stall_port);
+      wr_ready  <= rate_phase() || ($urandom_range(99) >= stall_write);
     end
   end
 

@@ -40,6 +40,7 @@ module tb_cgn_vpu_env
   cgn_dw_cmd_t                                dw;
   logic                                       dw_ready;
   logic                                       dw_req_ready;
+  logic                                       dw_wr_ready;
   logic                                       dw_rsp_valid;
   vec_t                                       dw_rsp_data;
   logic                                       dw_done;
@@ -60,9 +61,10 @@ module tb_cgn_vpu_env
   logic                                       rr_rsp_valid;
   vec_t                                       rr_rsp_data;
   logic                                       dw_req_valid;
-  logic                                       dw_req_we;
   spad_addr_t                                 dw_req_addr;
-  vec_t                                       dw_req_wdata;
+  logic                                       dw_wr_valid;
+  spad_addr_t                                 dw_wr_addr;
+  vec_t                                       dw_wr_wdata;
   logic                                       logit_valid;
   logic           [            LaneWidth-1:0] logit_lane;
   logic                                       logit_bank;
@@ -104,11 +106,13 @@ module tb_cgn_vpu_env
     .rr_rsp_rdata_i (rr_rsp_data),
     .dw_req_valid_o (dw_req_valid),
     .dw_req_ready_i (dw_req_ready),
-    .dw_req_we_o    (dw_req_we),
     .dw_req_addr_o  (dw_req_addr),
-    .dw_req_wdata_o (dw_req_wdata),
     .dw_rsp_valid_i (dw_rsp_valid),
     .dw_rsp_rdata_i (dw_rsp_data),
+    .dw_wr_valid_o  (dw_wr_valid),
+    .dw_wr_ready_i  (dw_wr_ready),
+    .dw_wr_addr_o   (dw_wr_addr),
+    .dw_wr_wdata_o  (dw_wr_wdata),
     .logit_valid_o  (logit_valid),
     .logit_lane_o   (logit_lane),
     .logit_bank_o   (logit_bank),
@@ -719,6 +723,7 @@ module tb_cgn_vpu_env
       dw_valid     <= 1'b0;
       dw           <= '0;
       dw_req_ready <= 1'b0;
+      dw_wr_ready  <= 1'b0;
       dw_rsp_valid <= 1'b0;
       dw_rsp_data  <= '0;
       next_dw = 0;
@@ -872,7 +877,7 @@ module tb_cgn_vpu_env
       end
 
       // Depthwise reads return in order, writes are checked by the checker
-      if (dw_req_valid && dw_req_ready && !dw_req_we) begin
+      if (dw_req_valid && dw_req_ready) begin
         dw_pending.push_back(dw_req_addr);
         dw_due.push_back(cycle + (rate_phase ? 1 : longint'($urandom_range(10, 1))));
       end
@@ -883,6 +888,7 @@ module tb_cgn_vpu_env
         dw_rsp_data  <= read_word(int'(dw_pending.pop_front()));
       end
       dw_req_ready <= ($urandom_range(99) >= stall_dw_port);
+      dw_wr_ready  <= ($urandom_range(99) >= stall_dw_port);
       rr_ready     <= ($urandom_range(99) >= stall_rr);
       pw_ready     <= ($urandom_range(99) >= stall_pw);
     end
@@ -928,8 +934,8 @@ module tb_cgn_vpu_env
       if (pw_valid && pw_ready) begin
         check_write(int'(pw_addr), pw_data, "post");
       end
-      if (dw_req_valid && dw_req_ready && dw_req_we) begin
-        check_write(int'(dw_req_addr), dw_req_wdata, "depthwise");
+      if (dw_wr_valid && dw_wr_ready) begin
+        check_write(int'(dw_wr_addr), dw_wr_wdata, "depthwise");
       end
       if (logit_valid) begin
         check_key = (int'({logit_lane, logit_bank}) << 10) + int'(logit_frame);
