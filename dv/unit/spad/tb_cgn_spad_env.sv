@@ -25,8 +25,9 @@ module tb_cgn_spad_env
   localparam int unsigned NumBanks  = Cfg.SpadBanks;
   localparam int unsigned BankWidth = $clog2(NumBanks);
   localparam int unsigned WordWidth = $clog2(NumWords);
-  localparam int unsigned WaitLimit = 11;
-  localparam int unsigned NumShared = 4;
+  localparam int unsigned NumShared = 5;
+  localparam int unsigned WaitLimit = 12;
+  localparam int unsigned WinLimit  = NumShared;
   localparam int unsigned BankWords = 64;
 
   typedef logic [VecWidth-1:0] word_t;
@@ -61,11 +62,13 @@ module tb_cgn_spad_env
   word_t        rr_rsp_rdata;
   logic         dw_valid;
   logic         dw_ready;
-  logic         dw_we;
   spad_addr_t   dw_addr;
-  word_t        dw_wdata;
   logic         dw_rsp_valid;
   word_t        dw_rsp_rdata;
+  logic         dww_valid;
+  logic         dww_ready;
+  spad_addr_t   dww_addr;
+  word_t        dww_wdata;
   logic         sg_valid;
   logic         sg_ready;
   logic         sg_we;
@@ -97,11 +100,13 @@ module tb_cgn_spad_env
     .rr_rsp_rdata_o  (rr_rsp_rdata),
     .dw_req_valid_i  (dw_valid),
     .dw_req_ready_o  (dw_ready),
-    .dw_req_we_i     (dw_we),
     .dw_req_addr_i   (dw_addr),
-    .dw_req_wdata_i  (dw_wdata),
     .dw_rsp_valid_o  (dw_rsp_valid),
     .dw_rsp_rdata_o  (dw_rsp_rdata),
+    .dw_wr_valid_i   (dww_valid),
+    .dw_wr_ready_o   (dww_ready),
+    .dw_wr_addr_i    (dww_addr),
+    .dw_wr_wdata_i   (dww_wdata),
     .sg_req_valid_i  (sg_valid),
     .sg_req_ready_o  (sg_ready),
     .sg_req_we_i     (sg_we),
@@ -329,6 +334,7 @@ module tb_cgn_spad_env
   word_t       sg_expect [$];
   int unsigned rr_left;
   int unsigned dw_left;
+  int unsigned dww_left;
   int unsigned sg_left;
   int unsigned pw_left;
   int unsigned rr_lo;
@@ -337,6 +343,7 @@ module tb_cgn_spad_env
   logic        pw_fire;
   logic        rr_fire;
   logic        dw_fire;
+  logic        dww_fire;
   logic        sg_fire;
   longint      vec_count;
   longint      cycle;
@@ -348,6 +355,8 @@ module tb_cgn_spad_env
   int unsigned stall_run [NumShared];
   int unsigned stall_max [NumShared];
   logic        stall_now [NumShared];
+  int unsigned win_run;
+  int unsigned win_max;
 
   function automatic logic go();
     return rnd_below(100) >= stall_pct;
@@ -363,9 +372,10 @@ module tb_cgn_spad_env
     rr_valid      = 1'b0;
     rr_addr       = '0;
     dw_valid      = 1'b0;
-    dw_we         = 1'b0;
     dw_addr       = '0;
-    dw_wdata      = '0;
+    dww_valid     = 1'b0;
+    dww_addr      = '0;
+    dww_wdata     = '0;
     sg_valid      = 1'b0;
     sg_we         = 1'b0;
     sg_addr       = '0;
@@ -374,11 +384,13 @@ module tb_cgn_spad_env
     pw_fire       = 1'b0;
     rr_fire       = 1'b0;
     dw_fire       = 1'b0;
+    dww_fire      = 1'b0;
     sg_fire       = 1'b0;
     vec_count     = 0;
     cycle         = 0;
     rr_left       = 0;
     dw_left       = 0;
+    dww_left      = 0;
     sg_left       = 0;
     pw_left       = 0;
     rr_lo         = 0;
@@ -387,12 +399,14 @@ module tb_cgn_spad_env
       stall_run[stream] = 0;
       stall_max[stream] = 0;
     end
+    win_run = 0;
+    win_max = 0;
     forever begin
       @(negedge clk_i);
       cycle++;
 
       // A write taken at the last edge is still queued in this cycle
-      if (pw_fire || (dw_fire && dw_we) || (sg_fire && sg_we)) begin
+      if (pw_fire || dww_fire || (sg_fire && sg_we)) begin
         if (wr_empty) begin
           fail("wr_empty high with a write just accepted");
         end else begin
@@ -414,12 +428,12 @@ module tb_cgn_spad_env
         rr_valid = 1'b0;
       end
       if (dw_fire) begin
-        if (dw_we) begin
-          ref_write(int'(dw_addr), dw_wdata);
-        end else begin
-          dw_expect.push_back(ref_word(int'(dw_addr)));
-        end
+        dw_expect.push_back(ref_word(int'(dw_addr)));
         dw_valid = 1'b0;
+      end
+      if (dww_fire) begin
+        ref_write(int'(dww_addr), dww_wdata);
+        dww_valid = 1'b0;
       end
       if (sg_fire) begin
         if (sg_we) begin
@@ -504,34 +518,35 @@ module tb_cgn_spad_env
         rr_left--;
       end
 
+      // Depthwise reads stay in the read-only half, so they never race its writes
       if (!dw_valid && go()) begin
-        if (phase == PhaseInit && init_next[1] < init_end[1]) begin
+        if (phase == PhaseTraffic && dw_left != 0) begin
           dw_valid = 1'b1;
-          dw_we    = 1'b1;
-          dw_addr  = spad_addr_t'(init_next[1]);
-          dw_wdata = rnd_word();
-          init_next[1]++;
-        end else if (phase == PhaseTraffic && dw_left != 0) begin
-          // Own region at the bottom of the third quarter, or read-only region
-          dw_valid = 1'b1;
-          dw_we    = rnd_below(2) == 0;
-          dw_wdata = rnd_word();
-          if (dw_we || rnd_below(2) == 0) begin
-            dw_addr = spad_addr_t'(3 * Quarter + rnd_below(Quarter / 2));
-          end else begin
-            dw_addr = spad_addr_t'(rnd_below(2 * Quarter));
-          end
+          dw_addr  = spad_addr_t'(rnd_below(2 * Quarter));
           dw_left--;
         end else if (phase == PhaseConflict && dw_left != 0) begin
           dw_valid = 1'b1;
-          dw_we    = rnd_below(2) == 0;
-          dw_wdata = rnd_word();
-          if (dw_we || rnd_below(2) == 0) begin
-            dw_addr = spad_addr_t'(dw_words[rnd_below(dw_words.size())]);
-          end else begin
-            dw_addr = spad_addr_t'(ro_words[rnd_below(ro_words.size())]);
-          end
+          dw_addr  = spad_addr_t'(ro_words[rnd_below(ro_words.size())]);
           dw_left--;
+        end
+      end
+
+      if (!dww_valid && go()) begin
+        if (phase == PhaseInit && init_next[1] < init_end[1]) begin
+          dww_valid = 1'b1;
+          dww_addr  = spad_addr_t'(init_next[1]);
+          dww_wdata = rnd_word();
+          init_next[1]++;
+        end else if (phase == PhaseTraffic && dww_left != 0) begin
+          dww_valid = 1'b1;
+          dww_addr  = spad_addr_t'(3 * Quarter + rnd_below(Quarter / 2));
+          dww_wdata = rnd_word();
+          dww_left--;
+        end else if (phase == PhaseConflict && dww_left != 0) begin
+          dww_valid = 1'b1;
+          dww_addr  = spad_addr_t'(dw_words[rnd_below(dw_words.size())]);
+          dww_wdata = rnd_word();
+          dww_left--;
         end
       end
 
@@ -571,18 +586,30 @@ module tb_cgn_spad_env
       pw_fire  = pw_valid && pw_ready;
       rr_fire  = rr_valid && rr_ready;
       dw_fire  = dw_valid && dw_ready;
+      dww_fire = dww_valid && dww_ready;
       sg_fire  = sg_valid && sg_ready;
 
       // Longest run of refused cycles at each shared port
       stall_now[0] = pw_valid && !pw_ready;
       stall_now[1] = rr_valid && !rr_ready;
       stall_now[2] = dw_valid && !dw_ready;
-      stall_now[3] = sg_valid && !sg_ready;
+      stall_now[3] = dww_valid && !dww_ready;
+      stall_now[4] = sg_valid && !sg_ready;
       for (int stream = 0; stream < NumShared; stream++) begin
         stall_run[stream] = stall_now[stream] ? stall_run[stream] + 1 : 0;
         if (phase == PhaseConflict && stall_run[stream] > stall_max[stream]) begin
           stall_max[stream] = stall_run[stream];
         end
+      end
+
+      // The window reader has no port, so its requests are watched inside the DUT
+      if ((|u_dut.win_rd_valid) && !(|u_dut.req_gnt[1:0])) begin
+        win_run++;
+      end else begin
+        win_run = 0;
+      end
+      if (phase == PhaseConflict && win_run > win_max) begin
+        win_max = win_run;
       end
     end
   end
@@ -592,8 +619,8 @@ module tb_cgn_spad_env
   // ---------------------------------------------------------------------------
   function automatic logic streams_idle();
     return !win_cmd_valid && cmd_queue.size() == 0 && vec_expect.size() == 0
-        && !pw_valid && !rr_valid && !dw_valid && !sg_valid && rr_left == 0
-        && dw_left == 0 && sg_left == 0 && pw_left == 0 && rr_expect.size() == 0
+        && !pw_valid && !rr_valid && !dw_valid && !dww_valid && !sg_valid && rr_left == 0
+        && dw_left == 0 && dww_left == 0 && sg_left == 0 && pw_left == 0 && rr_expect.size() == 0
         && dw_expect.size() == 0 && sg_expect.size() == 0;
   endfunction
 
@@ -628,6 +655,7 @@ module tb_cgn_spad_env
     if (with_traffic) begin
       pw_left  = 100_000;
       dw_left  = 100_000;
+      dww_left = 100_000;
       sg_left  = 100_000;
       rr_left  = 100_000;
       rr_lo    = 0;
@@ -650,6 +678,7 @@ module tb_cgn_spad_env
     rate      = real'(vec_count - vectors) / real'(cycle - first_cycle);
     pw_left   = 0;
     dw_left   = 0;
+    dww_left  = 0;
     sg_left   = 0;
     rr_left   = 0;
     full_rate = 1'b0;
@@ -665,7 +694,7 @@ module tb_cgn_spad_env
 
   // Every stream and the window reader on one bank in every cycle
   task automatic bank_conflict(int unsigned bank, int unsigned commands);
-    string names[NumShared] = '{"pw", "rr", "dw", "sg"};
+    string names[NumShared] = '{"pw", "rr", "dw", "dww", "sg"};
     cgn_win_cmd_t cmd;
     longint first_cycle;
     longint vectors;
@@ -678,6 +707,7 @@ module tb_cgn_spad_env
     for (int stream = 0; stream < NumShared; stream++) begin
       stall_max[stream] = 0;
     end
+    win_max = 0;
 
     // One fresh word per vector, so the reader fetches in every cycle
     for (int i = 0; i < commands; i++) begin
@@ -693,6 +723,7 @@ module tb_cgn_spad_env
     pw_left   = 1_000_000;
     rr_left   = 1_000_000;
     dw_left   = 1_000_000;
+    dww_left  = 1_000_000;
     sg_left   = 1_000_000;
     phase     = PhaseConflict;
     first_cycle = cycle;
@@ -704,6 +735,7 @@ module tb_cgn_spad_env
     pw_left   = 0;
     rr_left   = 0;
     dw_left   = 0;
+    dww_left  = 0;
     sg_left   = 0;
     wait_idle();
     wait_wr_empty();
@@ -728,6 +760,15 @@ module tb_cgn_spad_env
       end else begin
         passed++;
       end
+    end
+    $display("TARGET spad_wait_win_a%0d_bank%0d measured=%0d limit=%0d %s", Bytes, bank, win_max,
+             WinLimit, (win_max <= WinLimit) ? "PASS" : "FAIL");
+    if (win_max > WinLimit) begin
+      fail($sformatf("window reader waited %0d cycles on bank %0d", win_max, bank));
+    end else if (win_max == 0) begin
+      fail($sformatf("window reader never met a conflict on bank %0d", bank));
+    end else begin
+      passed++;
     end
   endtask
 
@@ -755,6 +796,7 @@ module tb_cgn_spad_env
     phase    = PhaseTraffic;
     pw_left  = 3000;
     dw_left  = 3000;
+    dww_left = 3000;
     sg_left  = 3000;
     rr_lo    = 0;
     rr_words = 2 * Quarter;
@@ -782,19 +824,20 @@ module tb_cgn_spad_env
     for (int i = 0; i < NumRand / 2; i++) begin
       cmd_queue.push_back(make_cmd(rnd_below(Quarter), Quarter));
     end
-    pw_left = 1000;
-    dw_left = 1000;
-    sg_left = 1000;
+    pw_left  = 1000;
+    dw_left  = 1000;
+    dww_left = 1000;
+    sg_left  = 1000;
     rr_left = 1000;
     wait_idle();
     stall_pct = 30;
 
     // Everything written above is visible once wr_empty is seen
     for (int round = 0; round < 20; round++) begin
-      pw_left = 1 + rnd_below(6);
-      dw_left = 1 + rnd_below(6);
-      sg_left = 1 + rnd_below(6);
-      while (pw_left != 0 || dw_left != 0 || sg_left != 0 || pw_valid || dw_valid || sg_valid) begin
+      pw_left  = 1 + rnd_below(6);
+      dww_left = 1 + rnd_below(6);
+      sg_left  = 1 + rnd_below(6);
+      while (pw_left != 0 || dww_left != 0 || sg_left != 0 || pw_valid || dww_valid || sg_valid) begin
         @(posedge clk_i);
       end
       phase = PhaseFlush;
