@@ -110,8 +110,8 @@ Activations stay on chip for the whole chunk. Feature maps are stored time-major
 64 channels or more and packed for fewer. The host's compiler places every region in the layer program. The bank of a
 word is a skewed function of its address, so two streams with the same word stride do not collide in every cycle.
 Bank arbitration gives the window reader first priority. The post-processing write, the residual read, the
-depthwise engine and cgn_sig share the rest of each bank by rotating priority, and a stream refused for 8 cycles in a
-row is placed above the window reader on its bank, which bounds every stream's wait. Every stream has an elastic
+depthwise read, the depthwise write and cgn_sig share the rest of each bank by rotating priority, and a stream refused
+for 8 cycles in a row is placed above the window reader on its bank, which bounds every stream's wait. Every stream has an elastic
 buffer, so a conflict costs a cycle and never data. The window
 reader returns zeros outside the chunk, which forms the halos at both edges.
 
@@ -161,8 +161,8 @@ which forms the halos at the chunk edges, and the halo of a time block is read a
 once all of its input steps are in the window, so a command first reads (k - 1) x d + 4 steps before its first quad.
 The depthwise region always holds one word per step and group, also for narrow maps.
 
-Reads and writes share the engine's one scratchpad request port. One write and up to one read per step of a group
-fit within k / 4 cycles only for kernels of 8 or more, so smaller kernels on wide maps run at two cycles per step.
+The engine reads and writes the scratchpad through two streams of its own, so the one write and up to one read per
+step of a group never hold back the tap rate.
 
 4.4 Post-processing
 -------------------

@@ -528,21 +528,25 @@ The y_i form the chunk's INT8 input.
 8.5 Scratchpad arbitration
 --------------------------
 
-Each of the SpadBanks banks takes one access per cycle. Six requesters meet at the banks: the two read ports of the
-window reader, the post-processing write, the residual read, the depthwise engine and cgn_sig. The window reader comes
-first. The other four share what it leaves of every bank, with a priority among them that rotates by one stream every
-cycle. Each of the four has a two-entry request queue, and a read returns its data two cycles after its grant.
+Each of the SpadBanks banks takes one access per cycle. Seven requesters meet at the banks: the two read ports of the
+window reader, the post-processing write, the residual read, the depthwise read, the depthwise write and cgn_sig. The
+window reader comes first. The other five are shared streams. They share what the window reader leaves of every bank,
+with a priority among them that rotates by one stream every cycle. Each shared stream has a two-entry request queue,
+and a read returns its data two cycles after its grant.
 
 The window reader can keep one bank busy for as long as it has commands, so a shared stream whose request has been
-refused in 8 consecutive cycles is placed above the window reader on that bank until the request is granted. The
-bounds that follow from this are given in the following table.
+refused in 8 consecutive cycles is placed above the window reader on that bank until the request is granted. Such
+streams rank among themselves by the same rotating priority, so each is granted within one turn of the rotation. A
+stream granted this way needs 8 new refusals before it can go above the window reader again, which bounds the wait of
+the window reader as well. The bounds are given in the following table.
 
 ======================================================================================  ======
 Bound                                                                                   Cycles
 ======================================================================================  ======
 Consecutive refusals after which a shared stream goes above the window reader           8
-Longest run of refusals of the request at the head of a shared stream's queue           11
-Longest run of cycles in which a request offered at a shared stream's port is held off  11
+Longest run of refusals of the request at the head of a shared stream's queue           12
+Longest run of cycles in which a request offered at a shared stream's port is held off  12
+Longest run of cycles in which the window reader has a request and is granted none      5
 ======================================================================================  ======
 
 A request held off at its port has its valid high and its ready low. The bounds hold for any traffic, including every
@@ -585,10 +589,9 @@ H = min(T_in, t0 - P + (k - 1) x d + 4, t0 + count - P + (k - 1) x d) - max(0, t
 d = dw_dilation. The fixed 30 cycles hold for a scratchpad read latency of two cycles and no backpressure. They
 include the parameter read, five setup cycles, the tap pipeline, the requantizer and the output queue.
 
-Reads and writes of the engine share one scratchpad request port. Every output step of a group costs one write and,
-for C of A or more, one read, or C / A of a read for a packed input. The port therefore bounds the rate at two cycles
-per step for C of A or more and 1 + C / A cycles per step below A, which is slower than k / 4 for kernels below 8 on
-wide inputs.
+The engine reads through the depthwise read stream and writes through the depthwise write stream of section 8.5.
+Every output step of a group costs one write and, for C of A or more, one read, or C / A of a read for a packed
+input. Each stream takes one request per cycle, so neither limits the rate at any kernel while the banks are free.
 
 9 Decoder Lanes
 ===============

@@ -366,9 +366,10 @@ Rule                                                 Checked by                 
 ===================================================  ===========================  ===================================
 Pointwise write port held off                        ``spad``                     ``cp_spad_pw_stall``
 Residual read port held off                          ``spad``                     ``cp_spad_rr_stall``
-Depthwise port held off                              ``spad``                     ``cp_spad_dw_stall``
+Depthwise read port held off                         ``spad``                     ``cp_spad_dw_stall``
+Depthwise write port held off                        ``spad``                     ``cp_spad_dww_stall``
 Normalizer port held off                             ``spad``                     ``cp_spad_sg_stall``
-Four request ports active in one cycle               ``spad``                     ``cp_spad_four_ports``
+Five request ports active in one cycle               ``spad``                     ``cp_spad_five_ports``
 Window output under backpressure                     ``spad``                     ``cp_spad_window_stall``
 Window command waits                                 ``spad``                     ``cp_spad_window_cmd_wait``
 Layer with ReLU                                      ``seq``                      ``cp_seq_act_relu``

@@ -12,6 +12,8 @@ module cgn_cov_spad (
     input logic rr_stall,
     input logic dw_valid,
     input logic dw_stall,
+    input logic dww_valid,
+    input logic dww_stall,
     input logic sg_valid,
     input logic sg_stall,
     input logic win_vec_stall,
@@ -27,11 +29,13 @@ module cgn_cov_spad (
   cover property (@(posedge clk_i) disable iff (!rst_ni) rr_stall);
   cp_spad_dw_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) dw_stall);
+  cp_spad_dww_stall :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) dww_stall);
   cp_spad_sg_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) sg_stall);
-  cp_spad_four_ports :
+  cp_spad_five_ports :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      pw_valid && rr_valid && dw_valid && sg_valid);
+      pw_valid && rr_valid && dw_valid && dww_valid && sg_valid);
   cp_spad_window_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) win_vec_stall);
   cp_spad_window_cmd_wait :
@@ -48,6 +52,8 @@ bind cgn_spad cgn_cov_spad u_cov_spad (
     .rr_stall     (rr_req_valid_i && !rr_req_ready_o),
     .dw_valid     (dw_req_valid_i),
     .dw_stall     (dw_req_valid_i && !dw_req_ready_o),
+    .dww_valid    (dw_wr_valid_i),
+    .dww_stall    (dw_wr_valid_i && !dw_wr_ready_o),
     .sg_valid     (sg_req_valid_i),
     .sg_stall     (sg_req_valid_i && !sg_req_ready_o),
     .win_vec_stall(win_vec_valid_o && !win_vec_ready_i),
