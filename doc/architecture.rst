@@ -159,6 +159,9 @@ one step per cycle. A narrow input (fewer than ArrayDim channels) is read in its
 words, and runs as one group with the unused lanes masked. Steps outside the input are zero taps and are never read,
 which forms the halos at the chunk edges, and the halo of a time block is read again by the next block. A quad starts
 once all of its input steps are in the window, so a command first reads (k - 1) x d + 4 steps before its first quad.
+The next command is accepted as soon as the current one has started its last quad. Output addresses and lane masks
+travel with each quad, so the new command can set up and read its halo while the old one drains, and only its
+parameter read waits until the old results have left the requantizers.
 The depthwise region always holds one word per step and group, also for narrow maps.
 
 The engine reads and writes the scratchpad through two streams of its own, so the one write and up to one read per

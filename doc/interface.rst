@@ -589,6 +589,16 @@ H = min(T_in, t0 - P + (k - 1) x d + 4, t0 + count - P + (k - 1) x d) - max(0, t
 d = dw_dilation. The fixed 30 cycles hold for a scratchpad read latency of two cycles and no backpressure. They
 include the parameter read, five setup cycles, the tap pipeline, the requantizer and the output queue.
 
+The engine accepts the next command once the current one has started its last quad. The next command's setup and
+halo reads then overlap the drain of the current one, and its parameters are read once the last result of the
+current command has left the requantizers. Done pulses come in command order. When each command is presented before
+the previous one has been accepted, the time from the first acceptance to the last done pulse is the time of the
+first command given above plus
+
+   ceil(count / 4) x max(k, 4) + 13 + max(H, 2)
+
+cycles for each further command, with count, k and H of that command and the same read latency.
+
 The engine reads through the depthwise read stream and writes through the depthwise write stream of section 8.5.
 Every output step of a group costs one write and, for C of A or more, one read, or C / A of a read for a packed
 input. Each stream takes one request per cycle, so neither limits the rate at any kernel while the banks are free.

@@ -60,7 +60,17 @@ module cgn_vpu_dw
     DwDrain
   } dw_state_e;
 
+  typedef logic [ByteWidth:0] lanes_t;
+
   typedef struct packed {
+    spad_addr_t addr;
+    lanes_t     lanes;
+    logic [4:0] stride;
+    logic       last;
+  } quad_tag_t;
+
+  typedef struct packed {
+    logic                last;
     spad_addr_t          addr;
     logic [VecWidth-1:0] data;
   } out_entry_t;
@@ -68,21 +78,32 @@ module cgn_vpu_dw
   // ---------------------------------------------------------------------------
   // Command
   // ---------------------------------------------------------------------------
+  // A command leaves the engine front once its last quad has started, so the
+  // next one sets up and fetches while the previous quads drain. Only an empty
+  // command waits in DwDrain, to keep done pulses in command order.
   dw_state_e         state_q;
   // verilator lint_off UNUSEDSIGNAL
-  // The buffer select is used at the parameter read and ctx is not needed
+  // ctx is not needed
   cgn_dw_cmd_t       cmd_q;
   // verilator lint_on UNUSEDSIGNAL
   logic        [2:0] setup_q;
   logic              cmd_take;
   logic              run_done;
+  logic              empty_finish;
+  logic              prm_pending_q;
+  logic              prm_loaded_q;
+  logic              rq_clear;
+  logic              reserved_none;
 
   assign dw_ready_o     = (state_q == DwIdle);
   assign cmd_take       = dw_valid_i && dw_ready_o;
-  assign busy_o         = (state_q != DwIdle);
-  assign prm_rd_en_o    = cmd_take;
-  assign prm_rd_pbuf_o  = dw_i.pbuf;
-  assign prm_rd_group_o = dw_i.group;
+  assign busy_o         = (state_q != DwIdle) || !reserved_none;
+  assign empty_finish   = (state_q == DwDrain) && reserved_none && !prm_pending_q;
+
+  // Parameters are read once the previous command has left the requantizers
+  assign prm_rd_en_o    = prm_pending_q && rq_clear;
+  assign prm_rd_pbuf_o  = cmd_q.pbuf;
+  assign prm_rd_group_o = cmd_q.group;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,15 +127,28 @@ module cgn_vpu_dw
         end
         DwRun: begin
           if (run_done) begin
-            state_q <= DwDrain;
+            state_q <= (cmd_q.count == '0) ? DwDrain : DwIdle;
           end
         end
         default: begin
-          if (dw_done_o) begin
+          if (empty_finish) begin
             state_q <= DwIdle;
           end
         end
       endcase
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prm_pending_q <= 1'b0;
+      prm_loaded_q  <= 1'b0;
+    end else if (cmd_take) begin
+      prm_pending_q <= 1'b1;
+      prm_loaded_q  <= 1'b0;
+    end else if (prm_rd_en_o) begin
+      prm_pending_q <= 1'b0;
+      prm_loaded_q  <= 1'b1;
     end
   end
 
@@ -143,9 +177,12 @@ module cgn_vpu_dw
   step_t                      end_raw;
   logic       [          9:0] channels_up;
   logic       [          7:0] span_full;
+  logic       [          8:0] lanes_left;
+  lanes_t                     lanes_q;
 
   assign span_full   = 8'((8'(cmd_q.kernel) - 8'd1) * 8'(cmd_q.dilation));
   assign channels_up = 10'(cmd_q.channels) + 10'(Dim - 1);
+  assign lanes_left  = cmd_q.channels - 9'({cmd_q.group, ByteWidth'(0)});
   assign end_raw     = base_q + step_t'(cmd_q.count) + span_q;
   assign fetch_start = (state_q == DwSetup) && (setup_q == 3'(SetupCycles - 1));
 
@@ -166,10 +203,12 @@ module cgn_vpu_dw
       stride_q     <= '0;
       first_byte_q <= '0;
       step_bytes_q <= '0;
+      lanes_q      <= '0;
     end else if (state_q == DwSetup) begin
       case (setup_q)
         3'd0: begin
           packed_q <= (cmd_q.channels < 9'(Dim));
+          lanes_q <= (lanes_left > 9'(Dim)) ? lanes_t'(Dim) : lanes_t'(lanes_left);
           groups_q <= 5'(channels_up >> ByteWidth);
           span_q <= step_t'(span_full);
           base_q <= step_t'(cmd_q.t0) - step_t'(cmd_q.pad);
@@ -342,7 +381,7 @@ module cgn_vpu_dw
   assign quad_real  = ((11'(cmd_q.count) - out_index_q) > 11'(Steps)) ? quad_cnt_t'(Steps)
                       : quad_cnt_t'(11'(cmd_q.count) - out_index_q);
   assign quad_start = (state_q == DwRun) && !active_q && (out_index_q < 11'(cmd_q.count))
-                      && (gap_q == '0) && (written_q >= reach_end_q)
+                      && prm_loaded_q && (gap_q == '0) && (written_q >= reach_end_q)
                       && (reserved_q <= OutCntWidth'(OutDepth - Steps));
   assign issue = active_q || quad_start;
   assign issue_tap = active_q ? tap_q : '0;
@@ -426,6 +465,41 @@ module cgn_vpu_dw
   logic                     prod_first_q;
   logic                     prod_last_q;
   quad_cnt_t                prod_real_q;
+  spad_addr_t               out_next_q;
+  quad_tag_t                quad_tag_q;
+  quad_tag_t                quad_tag;
+  quad_tag_t                read_tag_q;
+  quad_tag_t                oper_tag_q;
+  quad_tag_t                prod_tag_q;
+
+  // Output address, valid lanes and last flag travel with their quad, so the
+  // next command can set up while this one drains.
+  assign quad_tag = quad_start ? '{
+          addr: out_next_q,
+          lanes: lanes_q,
+          stride: groups_q,
+          last: (11'(cmd_q.count) - out_index_q <= 11'(Steps))
+      } : quad_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_next_q <= '0;
+      quad_tag_q <= '0;
+      read_tag_q <= '0;
+      oper_tag_q <= '0;
+      prod_tag_q <= '0;
+    end else begin
+      if (state_q == DwSetup) begin
+        out_next_q <= (cmd_q.out_base >> ByteWidth) + spad_addr_t'(cmd_q.group);
+      end else if (quad_start) begin
+        out_next_q <= out_next_q + spad_addr_t'({groups_q, 2'b00});
+      end
+      quad_tag_q <= quad_tag;
+      read_tag_q <= quad_tag;
+      oper_tag_q <= read_tag_q;
+      prod_tag_q <= oper_tag_q;
+    end
+  end
 
   // The real count of a quad is latched at its start and rides along
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -484,19 +558,32 @@ module cgn_vpu_dw
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  logic [         2:0] shift_left_q;
-  logic                shift_out;
-  logic [VecWidth-1:0] lane_value;
+  logic       [         2:0] shift_left_q;
+  logic                      shift_out;
+  logic       [VecWidth-1:0] lane_value;
+  spad_addr_t                shift_addr_q;
+  spad_addr_t                shift_stride_q;
+  lanes_t                    shift_lanes_q;
+  logic                      shift_last_q;
 
   assign shift_out = (shift_left_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      shift_left_q <= '0;
+      shift_left_q   <= '0;
+      shift_addr_q   <= '0;
+      shift_stride_q <= '0;
+      shift_lanes_q  <= '0;
+      shift_last_q   <= 1'b0;
     end else if (prod_valid_q && prod_last_q) begin
-      shift_left_q <= prod_real_q;
+      shift_left_q   <= prod_real_q;
+      shift_addr_q   <= prod_tag_q.addr;
+      shift_stride_q <= spad_addr_t'(prod_tag_q.stride);
+      shift_lanes_q  <= prod_tag_q.lanes;
+      shift_last_q   <= prod_tag_q.last;
     end else if (shift_out) begin
       shift_left_q <= shift_left_q - 1'b1;
+      shift_addr_q <= shift_addr_q + shift_stride_q;
     end
   end
 
@@ -531,41 +618,54 @@ module cgn_vpu_dw
   // Output words
   // ---------------------------------------------------------------------------
   logic                      emit_valid_q[1:LaneStages];
+  logic                      emit_last_q [1:LaneStages];
   spad_addr_t                emit_addr_q [1:LaneStages];
-  spad_addr_t                out_addr_q;
+  lanes_t                    emit_lanes_q[1:LaneStages];
   out_entry_t                push_entry;
   logic       [VecWidth-1:0] masked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_addr_q <= '0;
       for (int stage = 1; stage <= LaneStages; stage++) begin
         emit_valid_q[stage] <= 1'b0;
+        emit_last_q[stage]  <= 1'b0;
         emit_addr_q[stage]  <= '0;
+        emit_lanes_q[stage] <= '0;
       end
     end else begin
-      if (state_q == DwSetup) begin
-        out_addr_q <= (cmd_q.out_base >> ByteWidth) + spad_addr_t'(cmd_q.group);
-      end else if (shift_out) begin
-        out_addr_q <= out_addr_q + spad_addr_t'(groups_q);
-      end
       emit_valid_q[1] <= shift_out;
-      emit_addr_q[1]  <= out_addr_q;
+      emit_last_q[1]  <= shift_out && shift_last_q  && (shift_left_q == 3'd1);
+      emit_addr_q[1]  <= shift_addr_q;
+      emit_lanes_q[1] <= shift_lanes_q;
       for (int stage = 2; stage <= LaneStages; stage++) begin
         emit_valid_q[stage] <= emit_valid_q[stage-1];
+        emit_last_q[stage]  <= emit_last_q[stage-1];
         emit_addr_q[stage]  <= emit_addr_q[stage-1];
+        emit_lanes_q[stage] <= emit_lanes_q[stage-1];
       end
     end
   end
 
   for (genvar lane = 0; lane < Dim; lane++) begin : g_pad
-    logic [8:0] channel;
-
-    assign channel           = 9'(lane) + 9'({cmd_q.group, ByteWidth'(0)});
-    assign masked[8*lane+:8] = (channel < cmd_q.channels) ? lane_value[8*lane+:8] : 8'h00;
+    assign masked[8*lane+:8] = (lanes_t'(lane) < emit_lanes_q[LaneStages]) ? lane_value[8*lane+:8]
+                               : 8'h00;
   end
 
-  assign push_entry = '{addr: emit_addr_q[LaneStages], data: masked};
+  assign push_entry = '{
+          last: emit_last_q[LaneStages],
+          addr: emit_addr_q[LaneStages],
+          data: masked
+      };
+
+  // Requantizers hold nothing of a previous command
+  always_comb begin
+    rq_clear = !issue && !read_valid_q && !oper_valid_q && !prod_valid_q && !shift_out;
+    for (int stage = 1; stage <= LaneStages; stage++) begin
+      if (emit_valid_q[stage]) begin
+        rq_clear = 1'b0;
+      end
+    end
+  end
 
   cgn_vpu_queue #(
     .Width($bits(out_entry_t)),
@@ -587,6 +687,8 @@ module cgn_vpu_dw
 
   assign out_pop = write_go;
 
+  assign reserved_none = (reserved_q == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
@@ -594,7 +696,7 @@ module cgn_vpu_dw
     end else begin
       reserved_q <= reserved_q + (quad_start ? OutCntWidth'(quad_real) : '0)
                     - OutCntWidth'(out_pop);
-      dw_done_o <= (state_q == DwDrain) && (reserved_q == '0) && !dw_done_o;
+      dw_done_o <= (write_go && out_head.last) || empty_finish;
     end
   end
 

@@ -24,6 +24,11 @@ module tb_cgn_dw_env
   // two-cycle read latency of the rate phase, on top of the halo reads
   localparam int unsigned FixedOverhead = 30;
 
+  // Cost of a command that follows another at once, on top of its halo
+  // reads, of which at least ChainHalo count
+  localparam int unsigned ChainGap = 13;
+  localparam int unsigned ChainHalo = 2;
+
   typedef logic [VecWidth-1:0] vec_t;
 
   // ---------------------------------------------------------------------------
@@ -135,6 +140,9 @@ module tb_cgn_dw_env
     cgn_dw_cmd_t cmd;
     int          layer;
     bit          timed;
+    bit          chained;
+    bit          chain_first;
+    bit          chain_last;
     int          expected_cycles;
     int          rate_cycles;
     int          halo;
@@ -259,7 +267,8 @@ module tb_cgn_dw_env
   endfunction
 
   // Output words of one command, from the depthwise formula
-  task automatic add_command(int layer, int t0, int count, int group, bit timed);
+  task automatic add_command(int layer, int t0, int count, int group, bit timed,
+                             bit chained = 1'b0, bit chain_first = 1'b0);
     job_t   job;
     layer_t l;
     int     out_word;
@@ -293,6 +302,9 @@ module tb_cgn_dw_env
     job.cmd.ctx         = 4'($urandom);
     job.layer           = layer;
     job.timed           = timed;
+    job.chained         = chained;
+    job.chain_first     = chain_first;
+    job.chain_last      = 1'b0;
     job.rate_cycles     = ((count + 3) / 4) * ((l.kernel > 4) ? l.kernel : 4);
     job.halo            = halo_steps(l, t0, count);
     job.expected_cycles = job.rate_cycles + FixedOverhead + job.halo;
@@ -383,6 +395,27 @@ module tb_cgn_dw_env
     for (int g = 0; g < 256 / Dim; g++) begin
       add_command(layers.size() - 1, 256, 512, g, 1'b1);
     end
+
+    // the same block again with the groups back to back
+    for (int g = 0; g < 256 / Dim; g++) begin
+      add_command(layers.size() - 1, 256, 512, g, 1'b0, 1'b1, g == 0);
+    end
+    jobs[jobs.size()-1].chain_last = 1'b1;
+
+    // time blocks back to back, halos at both edges of the map
+    for (int n = 0; n < 8; n++) begin
+      int kernels[8] = '{1, 2, 3, 4, 5, 7, 9, 15};
+      int channels = (n % 2 == 0) ? Dim : Dim / 4;
+      k     = kernels[n];
+      d     = 1 + (n * 3) % 8;
+      t_len = 700 + 37 * n;
+      new_layer(channels, t_len, k, d, ((k - 1) * d) / 2);
+      for (int t0 = 0; t0 < t_len; t0 += 128) begin
+        add_command(layers.size() - 1, t0, (t_len - t0 < 128) ? t_len - t0 : 128, 0, 1'b0, 1'b1,
+                    t0 == 0);
+      end
+      jobs[jobs.size()-1].chain_last = 1'b1;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -392,6 +425,13 @@ module tb_cgn_dw_env
   int          next_job;
   int          dw_job;
   int          running;
+  int          front;
+  int          inflight         [$];
+  longint      inflight_take    [$];
+  longint      chain_take;
+  longint      chain_cycles;
+  longint      chain_expected;
+  int          chain_commands;
   int          jobs_done;
   longint      cycle;
   longint      take_cycle;
@@ -435,7 +475,7 @@ module tb_cgn_dw_env
     if (prm_rd_en) begin
       for (int lane = 0; lane < Dim; lane++) begin
         automatic int c = int'(prm_rd_group) * Dim + lane;
-        automatic layer_t l = layers[jobs[dw_job].layer];
+        automatic layer_t l = layers[jobs[front].layer];
         if (prm_rd_pbuf !== l.pbuf) begin
           result_failed++;
           $display("[A=%0d] parameter buffer select wrong", Dim);
@@ -461,6 +501,13 @@ module tb_cgn_dw_env
       rsp_rdata <= '0;
       next_job         = 0;
       running          = -1;
+      front            = 0;
+      inflight.delete();
+      inflight_take.delete();
+      chain_take       = 0;
+      chain_cycles     = 0;
+      chain_expected   = 0;
+      chain_commands   = 0;
       jobs_done        = 0;
       cycle            = 0;
       stall_cmd        = 0;
@@ -483,9 +530,37 @@ module tb_cgn_dw_env
 
       // Completion and the cycle count of a timed command
       if (dw_done) begin
+        if (inflight.size() == 0) begin
+          running = -1;
+        end else begin
+          running    = inflight.pop_front();
+          take_cycle = inflight_take.pop_front();
+        end
         if (running < 0) begin
           result_failed++;
           $display("[A=%0d] done without a command", Dim);
+        end else if (jobs[running].chained) begin
+          // first take to last done of the chain
+          if (jobs[running].chain_first) begin
+            chain_take     = take_cycle;
+            chain_expected = longint'(jobs[running].expected_cycles);
+            chain_commands = 1;
+          end else begin
+            chain_expected += longint'(jobs[running].rate_cycles + int'(ChainGap)
+                + ((jobs[running].halo > int'(ChainHalo)) ? jobs[running].halo : int'(ChainHalo)));
+            chain_commands++;
+          end
+          if (jobs[running].chain_last) begin
+            automatic layer_t l = layers[jobs[running].layer];
+            chain_cycles = cycle - chain_take;
+            $display(
+              "TARGET A=%0d C=%0d k=%0d d=%0d, %0d commands back to back: %0d cycles (target %0d) %s",
+              Dim, l.channels, l.kernel, l.dilation, chain_commands, chain_cycles, chain_expected,
+              (chain_cycles > chain_expected) ? "FAIL" : "ok");
+            if (chain_cycles > chain_expected) begin
+              rate_failed++;
+            end
+          end
         end else if (jobs[running].timed) begin
           automatic int measured = int'(cycle - take_cycle);
           automatic int fixed = measured - jobs[running].rate_cycles - jobs[running].halo;
@@ -510,15 +585,17 @@ module tb_cgn_dw_env
       end
 
       if (dw_valid && dw_ready) begin
-        running    = dw_job;
-        take_cycle = cycle;
+        front = dw_job;
+        inflight.push_back(dw_job);
+        inflight_take.push_back(cycle);
       end
       if (!dw_valid || dw_ready) begin
-        // Timed commands start on an idle engine
-        if ((next_job < jobs.size()) && ($urandom_range(
+        // Timed commands start on an idle engine, chained ones follow at once
+        if ((next_job < jobs.size()) && (jobs[next_job].chained || ($urandom_range(
             99
-          ) >= stall_cmd) &&
-            (!jobs[next_job].timed || ((running < 0) && !(dw_valid && dw_ready) && !busy))) begin
+          ) >= stall_cmd)) &&
+            (!(jobs[next_job].timed || jobs[next_job].chain_first) || ((inflight.size() == 0)
+             && !(dw_valid && dw_ready) && !busy))) begin
           dw_valid <= 1'b1;
           dw       <= jobs[next_job].cmd;
           dw_job   <= next_job;
@@ -537,7 +614,7 @@ module tb_cgn_dw_env
       if ((due.size() != 0) && (due[0] <= cycle)) begin
         void'(due.pop_front());
         rsp_valid <= 1'b1;
-        rsp_rdata <= read_word(jobs[running].layer, int'(pending.pop_front()));
+        rsp_rdata <= read_word(jobs[front].layer, int'(pending.pop_front()));
       end
       if (wr_valid && wr_ready) begin
         automatic int addr = int'(wr_addr);
@@ -551,7 +628,7 @@ module tb_cgn_dw_env
           if (wr_wdata !== want) begin
             result_failed++;
             if (reported++ < 8) begin
-              $display("[A=%0d] job %0d word %0d: got %h expected %h", Dim, running, addr,
+              $display("[A=%0d] job %0d word %0d: got %h expected %h", Dim, front, addr,
                        wr_wdata, want);
             end
           end else begin
