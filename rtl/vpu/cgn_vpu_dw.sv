@@ -43,12 +43,7 @@ module cgn_vpu_dw
   localparam int unsigned WinSteps = Steps * WinRows;
   localparam int unsigned RowWidth = $clog2(WinRows);
   localparam int unsigned DaccWidth = 20;
-  localparam int unsigned LaneStages = VpuLaneLatency;
   localparam int unsigned SetupCycles = 5;
-
-  // Output queue covers the tap pipeline, the shift register and the lanes
-  localparam int unsigned OutDepth = 1 << $clog2(LaneStages + 24);
-  localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
 
   typedef logic signed [StepWidth-1:0] step_t;
   typedef logic [2:0] quad_cnt_t;
@@ -68,12 +63,6 @@ module cgn_vpu_dw
     logic [4:0] stride;
     logic       last;
   } quad_tag_t;
-
-  typedef struct packed {
-    logic                last;
-    spad_addr_t          addr;
-    logic [VecWidth-1:0] data;
-  } out_entry_t;
 
   // ---------------------------------------------------------------------------
   // Command
@@ -281,21 +270,9 @@ module cgn_vpu_dw
     .step_data_o  (step_data)
   );
 
-  // ---------------------------------------------------------------------------
-  // Scratchpad ports
-  // ---------------------------------------------------------------------------
-  logic       write_go;
-  logic       out_valid;
-  out_entry_t out_head;
-
   assign req_valid_o = read_valid;
   assign req_addr_o  = read_addr;
   assign read_take   = req_valid_o && req_ready_i;
-
-  assign wr_valid_o  = out_valid;
-  assign wr_addr_o   = out_head.addr;
-  assign wr_wdata_o  = out_head.data;
-  assign write_go    = wr_valid_o && wr_ready_i;
 
   // ---------------------------------------------------------------------------
   // Window, four banks by step modulo four
@@ -366,7 +343,7 @@ module cgn_vpu_dw
   step_t                       tap_step_q;
   step_t                       reach_end_q;
   logic      [            1:0] gap_q;
-  logic      [OutCntWidth-1:0] reserved_q;
+  logic                        out_room;
   quad_cnt_t                   quad_real;
   logic                        quad_start;
   logic                        issue;
@@ -374,7 +351,6 @@ module cgn_vpu_dw
   step_t                       issue_step;
   logic                        issue_last;
   logic      [      Steps-1:0] issue_mask;
-  logic                        out_pop;
 
   // A quad starts once every input step of its outputs is in the window,
   // at least four cycles after the quad before it, and with room for its words.
@@ -382,7 +358,7 @@ module cgn_vpu_dw
                       : quad_cnt_t'(11'(cmd_q.count) - out_index_q);
   assign quad_start = (state_q == DwRun) && !active_q && (out_index_q < 11'(cmd_q.count))
                       && prm_loaded_q && (gap_q == '0) && (written_q >= reach_end_q)
-                      && (reserved_q <= OutCntWidth'(OutDepth - Steps));
+                      && out_room;
   assign issue = active_q || quad_start;
   assign issue_tap = active_q ? tap_q : '0;
   assign issue_step = active_q ? tap_step_q : quad_base_q;
@@ -617,88 +593,35 @@ module cgn_vpu_dw
   // ---------------------------------------------------------------------------
   // Output words
   // ---------------------------------------------------------------------------
-  logic                      emit_valid_q[1:LaneStages];
-  logic                      emit_last_q [1:LaneStages];
-  spad_addr_t                emit_addr_q [1:LaneStages];
-  lanes_t                    emit_lanes_q[1:LaneStages];
-  out_entry_t                push_entry;
-  logic       [VecWidth-1:0] masked;
+  logic emit_busy;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int stage = 1; stage <= LaneStages; stage++) begin
-        emit_valid_q[stage] <= 1'b0;
-        emit_last_q[stage]  <= 1'b0;
-        emit_addr_q[stage]  <= '0;
-        emit_lanes_q[stage] <= '0;
-      end
-    end else begin
-      emit_valid_q[1] <= shift_out;
-      emit_last_q[1]  <= shift_out && shift_last_q  && (shift_left_q == 3'd1);
-      emit_addr_q[1]  <= shift_addr_q;
-      emit_lanes_q[1] <= shift_lanes_q;
-      for (int stage = 2; stage <= LaneStages; stage++) begin
-        emit_valid_q[stage] <= emit_valid_q[stage-1];
-        emit_last_q[stage]  <= emit_last_q[stage-1];
-        emit_addr_q[stage]  <= emit_addr_q[stage-1];
-        emit_lanes_q[stage] <= emit_lanes_q[stage-1];
-      end
-    end
-  end
-
-  for (genvar lane = 0; lane < Dim; lane++) begin : g_pad
-    assign masked[8*lane+:8] = (lanes_t'(lane) < emit_lanes_q[LaneStages]) ? lane_value[8*lane+:8]
-                               : 8'h00;
-  end
-
-  assign push_entry = '{
-          last: emit_last_q[LaneStages],
-          addr: emit_addr_q[LaneStages],
-          data: masked
-      };
-
-  // Requantizers hold nothing of a previous command
-  always_comb begin
-    rq_clear = !issue && !read_valid_q && !oper_valid_q && !prod_valid_q && !shift_out;
-    for (int stage = 1; stage <= LaneStages; stage++) begin
-      if (emit_valid_q[stage]) begin
-        rq_clear = 1'b0;
-      end
-    end
-  end
-
-  cgn_vpu_queue #(
-    .Width($bits(out_entry_t)),
-    .Depth(OutDepth)
-  ) u_out_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (emit_valid_q[LaneStages]),
-    // verilator lint_off PINCONNECTEMPTY
-    // Credits taken when a quad starts guarantee room
-    .in_ready_o (),
-    .count_o    (),
-    // verilator lint_on PINCONNECTEMPTY
-    .in_data_i  (push_entry),
-    .out_valid_o(out_valid),
-    .out_ready_i(write_go),
-    .out_data_o (out_head)
+  cgn_vpu_dw_out #(
+    .Cfg(Cfg)
+  ) u_out (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .emit_i         (shift_out),
+    .emit_last_i    (shift_last_q && (shift_left_q == 3'd1)),
+    .emit_addr_i    (shift_addr_q),
+    .emit_lanes_i   (shift_lanes_q),
+    .value_i        (lane_value),
+    .reserve_i      (quad_start),
+    .reserve_count_i(quad_real),
+    .empty_done_i   (empty_finish),
+    .room_o         (out_room),
+    .drained_o      (reserved_none),
+    .emit_busy_o    (emit_busy),
+    .wr_valid_o     (wr_valid_o),
+    .wr_ready_i     (wr_ready_i),
+    .wr_addr_o      (wr_addr_o),
+    .wr_wdata_o     (wr_wdata_o),
+    .done_o         (dw_done_o)
   );
 
-  assign out_pop = write_go;
-
-  assign reserved_none = (reserved_q == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reserved_q <= '0;
-      dw_done_o  <= 1'b0;
-    end else begin
-      reserved_q <= reserved_q + (quad_start ? OutCntWidth'(quad_real) : '0)
-                    - OutCntWidth'(out_pop);
-      dw_done_o <= (write_go && out_head.last) || empty_finish;
-    end
-  end
+  // Requantizers hold nothing of a previous command. A quad cannot start
+  // before the parameter read, so active_q stands for the tap walk.
+  assign rq_clear = !active_q && !read_valid_q && !oper_valid_q && !prod_valid_q && !shift_out
+                    && !emit_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -708,14 +631,6 @@ module cgn_vpu_dw
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     req_valid_o && !req_ready_i |=> req_valid_o && $stable(
     req_addr_o
-  ));
-
-  a_wr_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(
-    wr_addr_o
-  ) && $stable(
-    wr_wdata_o
   ));
 
   a_kernel_range :
@@ -734,8 +649,9 @@ module cgn_vpu_dw
   a_window_order :
   assert property (@(posedge clk_i) !rst_ni || (state_q != DwRun) || (written_q <= unpack_step_q));
 
-  a_reserved_bound :
-  assert property (@(posedge clk_i) !rst_ni || (reserved_q <= OutCntWidth'(OutDepth)));
+  a_prm_read_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prm_rd_en_o |-> !issue && !(prm_pending_q && prm_loaded_q));
 
   a_no_response_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_i |-> busy_o);

@@ -4,5 +4,6 @@ rtl/vpu/cgn_vpu_param.sv
 rtl/vpu/cgn_vpu_lane.sv
 rtl/vpu/cgn_vpu_dw_fetch.sv
 rtl/vpu/cgn_vpu_dw_lane.sv
+rtl/vpu/cgn_vpu_dw_out.sv
 rtl/vpu/cgn_vpu_dw.sv
 rtl/vpu/cgn_vpu.sv

@@ -6,6 +6,7 @@ rtl/vpu/cgn_vpu_queue.sv
 rtl/vpu/cgn_vpu_lane.sv
 rtl/vpu/cgn_vpu_dw_fetch.sv
 rtl/vpu/cgn_vpu_dw_lane.sv
+rtl/vpu/cgn_vpu_dw_out.sv
 rtl/vpu/cgn_vpu_dw.sv
 dv/unit/dw/tb_cgn_dw_env.sv
 dv/unit/dw/tb_cgn_dw.sv

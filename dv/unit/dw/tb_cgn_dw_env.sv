@@ -429,8 +429,8 @@ module tb_cgn_dw_env
   int          inflight         [$];
   longint      inflight_take    [$];
   longint      chain_take;
-  longint      chain_cycles;
-  longint      chain_expected;
+  int          chain_cycles;
+  int          chain_expected;
   int          chain_commands;
   int          jobs_done;
   longint      cycle;
@@ -543,16 +543,16 @@ module tb_cgn_dw_env
           // first take to last done of the chain
           if (jobs[running].chain_first) begin
             chain_take     = take_cycle;
-            chain_expected = longint'(jobs[running].expected_cycles);
+            chain_expected = jobs[running].expected_cycles;
             chain_commands = 1;
           end else begin
-            chain_expected += longint'(jobs[running].rate_cycles + int'(ChainGap)
-                + ((jobs[running].halo > int'(ChainHalo)) ? jobs[running].halo : int'(ChainHalo)));
+            chain_expected += jobs[running].rate_cycles + int'(ChainGap)
+                + ((jobs[running].halo > int'(ChainHalo)) ? jobs[running].halo : int'(ChainHalo));
             chain_commands++;
           end
           if (jobs[running].chain_last) begin
             automatic layer_t l = layers[jobs[running].layer];
-            chain_cycles = cycle - chain_take;
+            chain_cycles = int'(cycle - chain_take);
             $display(
               "TARGET A=%0d C=%0d k=%0d d=%0d, %0d commands back to back: %0d cycles (target %0d) %s",
               Dim, l.channels, l.kernel, l.dilation, chain_commands, chain_cycles, chain_expected,

@@ -9,6 +9,7 @@ rtl/vpu/cgn_vpu_param.sv
 rtl/vpu/cgn_vpu_lane.sv
 rtl/vpu/cgn_vpu_dw_fetch.sv
 rtl/vpu/cgn_vpu_dw_lane.sv
+rtl/vpu/cgn_vpu_dw_out.sv
 rtl/vpu/cgn_vpu_dw.sv
 rtl/vpu/cgn_vpu.sv
 dv/unit/vpu/tb_cgn_vpu_env.sv
