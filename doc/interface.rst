@@ -580,7 +580,8 @@ Each input word of the command is read once. Output step t of the group is writt
 out_base / A + (t - t0) x ceil(C / A) + group, with zero bytes for channels at or above C.
 
 The engine takes max(k, 4) cycles per quad at kernel k, so a command needs k / 4 cycles per output step for k of
-4 or more and one cycle per step for k of 3 or less. The time from the acceptance of a command to its done pulse is
+4 or more and one cycle per step for k of 3 or less. For a command accepted by an idle engine, the time from its
+acceptance to its done pulse is
 
    ceil(count / 4) x max(k, 4) + 30 + H
 
@@ -591,8 +592,8 @@ include the parameter read, five setup cycles, the tap pipeline, the requantizer
 
 The engine accepts the next command once the current one has started its last quad. The next command's setup and
 halo reads then overlap the drain of the current one, and its parameters are read once the last result of the
-current command has left the requantizers. Done pulses come in command order. When each command is presented before
-the previous one has been accepted, the time from the first acceptance to the last done pulse is the time of the
+current command has left the requantizers. Done pulses come in command order. When each further command is presented
+no later than the engine can accept it, the time from the first acceptance to the last done pulse is the time of the
 first command given above plus
 
    ceil(count / 4) x max(k, 4) + 13 + max(H, 2)

@@ -32,14 +32,16 @@ Name         Testbench                                      Scope
 ``trace``    ``dv/unit/trace/tb_cgn_trace.sv``              Traceback, result area writes, statuses and bank releases
 ``cmd``      ``dv/unit/cmd/tb_cgn_cmd.sv``                  Rings, dispatch checks, reorder buffer, completions, halt
 ``dw``       ``dv/unit/dw/tb_cgn_dw.sv``                    Depthwise engine against the depthwise formula, every kernel
-                                                            and dilation, narrow and wide maps, rate and overhead
+                                                            and dilation, narrow and wide maps, rate and overhead,
+                                                            back-to-back command time
 ``dma``      ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing
 ``mtab``     ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads
 ``mxu``      ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums at both array sizes, passes and backpressure
 ``regs``     ``dv/unit/regs/tb_cgn_regs.sv``                Register map, access rules, events, counters, slot commands
 ``seq``      ``dv/unit/seq/tb_cgn_seq.sv``                  Loop nest, window and pass commands, depthwise ordering
 ``sig``      ``dv/unit/sig/tb_cgn_sig.sv``                  Median, MAD, scale, INT8 input and reports
-``spad``     ``dv/unit/spad/tb_cgn_spad.sv``                Window reads, port arbitration and data integrity
+``spad``     ``dv/unit/spad/tb_cgn_spad.sv``                Window reads, port arbitration, longest waits of every
+                                                            stream and the window reader, data integrity
 ``vpu``      ``dv/unit/vpu/tb_cgn_vpu.sv``                  Requantization, activation, residual, depthwise, logits
 ===========  =============================================  ===========================================================
 
