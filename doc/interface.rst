@@ -348,8 +348,8 @@ Code   Command    Accepted in                      Effect
                                                    while references remain, then EMPTY
 =====  =========  ===============================  ====================================================================
 
-The result of each command is given in SLOT_CMD_RESULT as in the following table. A refused command changes nothing,
-counts in CMD_REFUSED and raises SLOT_REFUSED.
+The result of each command is given in SLOT_CMD_RESULT as in the following table. A command whose result is not OK
+(REFUSED, BUSY or RANGE) is refused. It changes nothing, counts in CMD_REFUSED and raises SLOT_REFUSED.
 
 =====  ========  ===========================================================
 Code   Result    Meaning

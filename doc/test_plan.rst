@@ -280,7 +280,7 @@ irq_o follows the enabled flags                      ``regs``, ``smoke``        
 FATAL raised on a failed completion write            ``regs``, ``cpl_error``      ``cp_reg_fatal``
 ENABLE 0 to 1 clears HALTED                          ``regs``, ``cpl_error``      ``cp_reg_halt_cleared``
 Ring registers refused unless disabled and idle      ``ring_regs``                none
-Only REFUSED results count in CMD_REFUSED            ``cmd_refused``              none
+RANGE, BUSY and REFUSED count in CMD_REFUSED        ``cmd_refused``              none
 Clearing ENABLE stops dispatch                       ``regs``, ``cmd``            ``cp_reg_disable``
 ===================================================  ===========================  ===================================
 

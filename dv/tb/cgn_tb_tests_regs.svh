@@ -246,7 +246,7 @@ task automatic test_cmd_refused();
     return;
   end
 
-  // RANGE and BUSY are results of their own, not refusals.
+  // RANGE and BUSY are refusals too
   host.expect_slot_cmd(SlotCmdLoad, cfg.NumSlots, CmdResultRange);
   host.wr(RegSlotCmd, {16'h0, 8'd0, 5'h0, 3'd6});
   do begin
@@ -258,14 +258,16 @@ task automatic test_cmd_refused();
   host.slot_cmd(SlotCmdLoad, 1, result);
   tb_check(result == CmdResultBusy, $sformatf("LOAD during a LOAD answered %s", result.name()));
   host.counter(CntCmdRefused, data);
-  tb_check(data == 0, $sformatf("CMD_REFUSED counter %0d after RANGE and BUSY results only", data));
-  host.expect_reg(RegEvents, 0, 32'h10, "EVENTS.SLOT_REFUSED after RANGE and BUSY results only");
+  tb_check(data == 3, $sformatf("CMD_REFUSED counter %0d after two RANGE and one BUSY result", data));
+  host.expect_reg(RegEvents, 32'h10, 32'h10, "EVENTS.SLOT_REFUSED after RANGE and BUSY results");
+  host.wr(RegEvents, 32'h10);
+  host.expect_reg(RegEvents, 0, 32'h10, "EVENTS.SLOT_REFUSED after its clear");
 
   // One REFUSED result
   host.expect_slot_cmd(SlotCmdActivate, 2, CmdResultRefused);
   host.counter(CntCmdRefused, data);
-  tb_check(data == 1, $sformatf("CMD_REFUSED counter %0d after one refusal", data));
-  host.expect_reg(RegEvents, 32'h10, 32'h10, "EVENTS.SLOT_REFUSED after a refusal");
+  tb_check(data == 4, $sformatf("CMD_REFUSED counter %0d after one more refusal", data));
+  host.expect_reg(RegEvents, 32'h10, 32'h10, "EVENTS.SLOT_REFUSED after a REFUSED result");
   host.wait_load(0, load);
   tb_check(load == LoadResultOk, $sformatf("LOAD of slot 0 ended %s", load.name()));
   final_checks();
