@@ -29,8 +29,26 @@ module tb_top;
   cgn_lite_rsp_t reg_rsp;
   logic          irq;
 
+  // Power-up phases of rst_ni: high, low, then driven by the tests
+  typedef enum logic [1:0] {
+    PowerUp,
+    PowerReset,
+    PowerOn
+  } power_e;
+
+  power_e power_q;
+
+  // Every flop starts from a random value, and an asynchronous reset that is already low at time 0 gives no edge.
+  // The clock therefore starts only after a falling edge of rst_ni has reset the block.
+  initial begin
+    power_q = PowerUp;
+    #1 power_q = PowerReset;
+    #2 power_q = PowerOn;
+  end
+
   initial begin
     tb_if.clk_i = 1'b0;
+    #4;
     forever #1 tb_if.clk_i = !tb_if.clk_i;
   end
 
@@ -40,7 +58,8 @@ module tb_top;
     else rst_q <= 1'b1;
   end
 
-  assign tb_if.rst_ni = rst_q && !tb_if.rst_req;
+  assign tb_if.rst_ni = (power_q == PowerUp)
+                     || ((power_q == PowerOn) && rst_q && !tb_if.rst_req);
   assign tb_if.irq    = irq;
 
   longint unsigned cycle_q;
