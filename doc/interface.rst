@@ -365,6 +365,11 @@ written, so a chunk that holds a reference sees one unchanging slot. The load re
 0 none, 1 running, 2 OK, 3 BUS, 4 CRC, 5 PROGRAM and 6 ABORTED. SLOT_DONE is raised when a LOAD or VERIFY ends. A
 failed LOAD or VERIFY leaves the slot in LOADING, unverified, and a VERIFY is refused until a LOAD has ended OK.
 
+An ERASE of a LOADING slot whose LOAD or VERIFY is still running makes the slot EMPTY at once. The running LOAD or
+VERIFY issues no further reads and drops the data of those still outstanding. Its load result stays 1 (running) until
+they have returned and then becomes 6 (ABORTED), at which point it ends. Until it ends, another LOAD or VERIFY is
+answered BUSY.
+
 7.2 Model image
 ---------------
 
