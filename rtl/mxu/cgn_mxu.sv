@@ -39,7 +39,7 @@ module cgn_mxu
   localparam int unsigned ArrayLatency = 2 * Dim + 1;
 
   // A bank may be reloaded once the last vector that used it has passed
-  // row 0; later rows are written later, one per cycle.
+  // row 0, because the weight chain reaches every later row later still.
   localparam int unsigned DrainCycles = Dim;
   localparam int unsigned DrainWidth = $clog2(DrainCycles + 1);
 
@@ -230,6 +230,7 @@ module cgn_mxu
     .PsumWidth(PsumWidth)
   ) u_array (
     .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
     .in_vec_i  (in_vec_q),
     .in_bank_i (in_bank_q),
     .wgt_we_i  (wgt_we_q),

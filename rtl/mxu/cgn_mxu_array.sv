@@ -10,6 +10,7 @@ module cgn_mxu_array
   parameter int unsigned PsumWidth = $clog2(Cfg.ArrayDim) + 16
 ) (
   input  logic                              clk_i,
+  input  logic                              rst_ni,
   input  logic [        Cfg.ArrayDim*8-1:0] in_vec_i,
   input  logic                              in_bank_i,
   input  logic                              wgt_we_i,
@@ -30,8 +31,19 @@ module cgn_mxu_array
     logic signed [7:0] value;
   } operand_t;
 
+  typedef struct packed {
+    logic                valid;
+    logic                bank;
+    logic [RowWidth-1:0] index;
+    logic [Dim*8-1:0]    data;
+  } load_t;
+
   operand_t               feed    [Dim];
   logic     [RowPsum-1:0] row_psum[Dim];
+  // verilator lint_off UNUSEDSIGNAL
+  // The last row passes its tile word to no one
+  load_t                  row_load[Dim];
+  // verilator lint_on UNUSEDSIGNAL
   logic     [RowPsum-1:0] bottom;
 
   // ---------------------------------------------------------------------------
@@ -53,15 +65,18 @@ module cgn_mxu_array
   end
 
   // ---------------------------------------------------------------------------
-  // Processing elements, partial sums flow down the columns
+  // Processing elements, partial sums and tile rows flow down the columns
   // ---------------------------------------------------------------------------
   for (genvar row = 0; row < Dim; row++) begin : g_row
-    logic [RowPsum-1:0] psum_in;
+    logic  [RowPsum-1:0] psum_in;
+    load_t               load_in;
 
     if (row == 0) begin : g_top
       assign psum_in = '0;
+      assign load_in = '{valid: wgt_we_i, bank: wgt_bank_i, index: wgt_row_i, data: wgt_data_i};
     end else begin : g_chain
       assign psum_in = row_psum[row-1];
+      assign load_in = row_load[row-1];
     end
 
     cgn_mxu_row #(
@@ -69,11 +84,17 @@ module cgn_mxu_array
       .PsumWidth(PsumWidth)
     ) u_row (
       .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
       .feed_bank_i (feed[row].bank),
       .feed_value_i(feed[row].value),
-      .wgt_we_i    (wgt_we_i && (wgt_row_i == RowWidth'(row))),
-      .wgt_bank_i  (wgt_bank_i),
-      .wgt_data_i  (wgt_data_i),
+      .wgt_valid_i (load_in.valid),
+      .wgt_bank_i  (load_in.bank),
+      .wgt_index_i (load_in.index),
+      .wgt_data_i  (load_in.data),
+      .wgt_valid_o (row_load[row].valid),
+      .wgt_bank_o  (row_load[row].bank),
+      .wgt_index_o (row_load[row].index),
+      .wgt_data_o  (row_load[row].data),
       .psum_i      (psum_in),
       .psum_o      (row_psum[row])
     );

@@ -223,7 +223,7 @@ module cgn_vpu
   logic [   Dim*32-1:0] bias;
   logic [   Dim*16-1:0] mult;
   logic [    Dim*6-1:0] shift;
-  logic [  2*256*8-1:0] tables;
+  logic [    256*8-1:0] lane_table;
   logic                 dw_prm_rd;
   logic                 dw_prm_pbuf;
   logic [GroupBits-1:0] dw_prm_group;
@@ -232,7 +232,9 @@ module cgn_vpu
   logic [    Dim*6-1:0] dw_shift;
   logic [  Dim*128-1:0] dw_weight;
 
-  assign param_rd = vec_admit;
+  // Records are read in every vector cycle from registered state, which keeps
+  // the input handshake away from the buffer macros
+  assign param_rd = (cmd_state_q == CmdVectors);
 
   cgn_vpu_param #(
     .Cfg      (Cfg),
@@ -254,7 +256,8 @@ module cgn_vpu
     .bias_o         (bias),
     .mult_o         (mult),
     .shift_o        (shift),
-    .table_o        (tables),
+    .table_pbuf_i   (tag_q[6].pbuf),
+    .table_o        (lane_table),
     .dw_rd_en_i     (dw_prm_rd),
     .dw_rd_pbuf_i   (dw_prm_pbuf),
     .dw_rd_group_i  (dw_prm_group),
@@ -325,10 +328,7 @@ module cgn_vpu
   // Only the class lanes carry logits
   logic [Dim*16-1:0] lane_logit;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ 256*8-1:0] lane_table;
   logic [ Dim*8-1:0] res_data;
-
-  assign lane_table = tables[256*8*tag_q[7].pbuf+:256*8];
 
   for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
     cgn_vpu_lane u_lane (

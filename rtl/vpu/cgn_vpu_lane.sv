@@ -79,14 +79,14 @@ module cgn_vpu_lane
   // ---------------------------------------------------------------------------
   logic        [      31:0] low_q;
   logic signed [      33:0] high_q;
-  wide_t                    round2_q;
+  logic                     negative2_q;
   logic        [KWidth-1:0] k2_q;
 
   always_ff @(posedge clk_i) begin
-    low_q    <= biased_q[15:0] * mult1_q;
-    high_q   <= $signed(biased_q[32:16]) * $signed({1'b0, mult1_q});
-    round2_q <= round_const(k1_q, biased_q[32]);
-    k2_q     <= k1_q;
+    low_q       <= biased_q[15:0] * mult1_q;
+    high_q      <= $signed(biased_q[32:16]) * $signed({1'b0, mult1_q});
+    negative2_q <= biased_q[32];
+    k2_q        <= k1_q;
   end
 
   wide_t              product_q;
@@ -95,7 +95,7 @@ module cgn_vpu_lane
 
   always_ff @(posedge clk_i) begin
     product_q <= (wide_t'(high_q) <<< 16) + wide_t'({1'b0, low_q});
-    round3_q  <= round2_q;
+    round3_q  <= round_const(k2_q, negative2_q);
     k3_q      <= k2_q;
   end
 
@@ -115,22 +115,46 @@ module cgn_vpu_lane
   // ---------------------------------------------------------------------------
   // Saturate, activation and residual
   // ---------------------------------------------------------------------------
-  logic signed [ 7:0] sat_q;
-  logic signed [15:0] logit6_q;
-  logic signed [ 7:0] act_q;
-  logic signed [15:0] logit7_q;
-  logic signed [ 7:0] sat_value;
-  logic signed [ 8:0] res_sum;
+  logic signed [  7:0] sat_q;
+  logic        [ 15:0] row_q;
+  logic        [ 15:0] column_q;
+  logic signed [ 15:0] logit6_q;
+  logic signed [  7:0] act_q;
+  logic signed [ 15:0] logit7_q;
+  logic signed [  7:0] sat_value;
+  logic signed [  7:0] relu_value;
+  logic        [  7:0] entry;
+  logic        [  7:0] looked_up;
+  logic        [127:0] row_entries;
+  logic signed [  8:0] res_sum;
 
-  assign sat_value = sat8(shifted_q);
+  assign sat_value  = sat8(shifted_q);
+  assign relu_value = (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
+  assign entry      = {!relu_value[7], relu_value[6:0]};
 
+  // The table entry is held as two one-hot selects, which keeps every select
+  // line at a fanout of 128 or less
   always_ff @(posedge clk_i) begin
-    sat_q    <= (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
+    sat_q    <= relu_value;
+    row_q    <= 16'(1) << entry[7:4];
+    column_q <= 16'(1) << entry[3:0];
     logit6_q <= sat16(shifted_q);
   end
 
+  // Table lookup
+  always_comb begin
+    row_entries = '0;
+    for (int row = 0; row < 16; row++) begin
+      row_entries |= {128{row_q[row]}} & table_i[128*row+:128];
+    end
+    looked_up = '0;
+    for (int column = 0; column < 16; column++) begin
+      looked_up |= {8{column_q[column]}} & row_entries[8*column+:8];
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    act_q    <= table_en_i ? table_i[8*{!sat_q[7], sat_q[6:0]}+:8] : sat_q;
+    act_q    <= table_en_i ? looked_up : sat_q;
     logit7_q <= logit6_q;
   end
 

@@ -31,7 +31,8 @@ module cgn_vpu_param
   output logic           [ Cfg.ArrayDim*32-1:0] bias_o,
   output logic           [ Cfg.ArrayDim*16-1:0] mult_o,
   output logic           [  Cfg.ArrayDim*6-1:0] shift_o,
-  output logic           [         2*256*8-1:0] table_o,
+  input  logic                                  table_pbuf_i,
+  output logic           [           256*8-1:0] table_o,
   input  logic                                  dw_rd_en_i,
   input  logic                                  dw_rd_pbuf_i,
   // verilator lint_off UNUSEDSIGNAL
@@ -66,35 +67,53 @@ module cgn_vpu_param
   // ---------------------------------------------------------------------------
   // Command and beat counter
   // ---------------------------------------------------------------------------
-  logic                 active_q;
-  logic                 pbuf_q;
-  logic [BeatWidth-1:0] beat_q;
-  logic                 take;
-  logic                 block_end;
+  logic                   active_q;
+  logic                   pbuf_q;
+  logic [  BeatWidth-1:0] beat_q;
+  logic                   take_now;
+  logic                   block_end;
+  logic                   beat_valid_q;
+  logic                   beat_last_q;
+  logic [  BeatWidth-1:0] beat_index_q;
+  logic                   beat_pbuf_q;
+  logic [BeatBytes*8-1:0] beat_data_q;
 
   assign param_ready_o   = !active_q;
   assign prm_rsp_ready_o = active_q;
-  assign take            = prm_rsp_valid_i && active_q;
-  assign block_end       = take && (beat_q == BeatWidth'(BlockBeats - 1));
-  assign busy_o          = active_q;
+  assign take_now        = prm_rsp_valid_i && active_q;
+  assign block_end       = take_now && (beat_q == BeatWidth'(BlockBeats - 1));
+  assign busy_o          = active_q || beat_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
       pbuf_q       <= 1'b0;
       beat_q       <= '0;
+      beat_valid_q <= 1'b0;
+      beat_last_q  <= 1'b0;
       param_done_o <= 1'b0;
     end else begin
-      param_done_o <= block_end;
+      beat_valid_q <= take_now;
+      beat_last_q  <= block_end;
+      param_done_o <= beat_last_q;
       if (param_valid_i && param_ready_o) begin
         active_q <= 1'b1;
         pbuf_q   <= param_i.pbuf;
         beat_q   <= '0;
       end else if (block_end) begin
         active_q <= 1'b0;
-      end else if (take) begin
+      end else if (take_now) begin
         beat_q <= beat_q + 1'b1;
       end
+    end
+  end
+
+  // Beats are registered before they fan out to the buffers
+  always_ff @(posedge clk_i) begin
+    if (take_now) begin
+      beat_index_q <= beat_q;
+      beat_pbuf_q  <= pbuf_q;
+      beat_data_q  <= prm_rsp_i.data;
     end
   end
 
@@ -105,9 +124,7 @@ module cgn_vpu_param
 
   for (genvar record = 0; record < RecordsPerBeat; record++) begin : g_record
     assign write_records[RecordWidth*record+:RecordWidth] = {
-      prm_rsp_i.data[64*record+48+:6],
-      prm_rsp_i.data[64*record+32+:16],
-      prm_rsp_i.data[64*record+:32]
+      beat_data_q[64*record+48+:6], beat_data_q[64*record+32+:16], beat_data_q[64*record+:32]
     };
   end
 
@@ -124,10 +141,10 @@ module cgn_vpu_param
     logic [              Dim*16-1:0] mult;
     logic [               Dim*6-1:0] shift;
 
-    assign rel_beat = (BankWidth + GroupWidth)'(beat_q - BeatWidth'(FirstBeat));
-    assign set_beat   = take && (beat_q < BeatWidth'(FirstBeat + ChannelBeats))
-                        && ((set == 0) || (beat_q >= BeatWidth'(FirstBeat)));
-    assign write_addr = {pbuf_q, rel_beat[BankWidth+:GroupWidth]};
+    assign rel_beat = (BankWidth + GroupWidth)'(beat_index_q - BeatWidth'(FirstBeat));
+    assign set_beat   = beat_valid_q && (beat_index_q < BeatWidth'(FirstBeat + ChannelBeats))
+                        && ((set == 0) || (beat_index_q >= BeatWidth'(FirstBeat)));
+    assign write_addr = {beat_pbuf_q, rel_beat[BankWidth+:GroupWidth]};
     assign read_addr  = (set == 0) ? {rd_pbuf_i, GroupWidth'(rd_group_i)}
                                    : {dw_rd_pbuf_i, GroupWidth'(dw_rd_group_i)};
     assign read_en = (set == 0) ? rd_en_i : dw_rd_en_i;
@@ -175,10 +192,10 @@ module cgn_vpu_param
   logic                             weight_take;
   logic [             GroupWidth:0] weight_addr;
 
-  assign weight_beat = (WBankWidth + GroupWidth)'(beat_q - BeatWidth'(DwWeightBeat));
-  assign weight_take = take && (beat_q >= BeatWidth'(DwWeightBeat))
-                       && (beat_q < BeatWidth'(DwWeightBeat + DwWeightBeats));
-  assign weight_addr = {pbuf_q, weight_beat[WBankWidth+:GroupWidth]};
+  assign weight_beat = (WBankWidth + GroupWidth)'(beat_index_q - BeatWidth'(DwWeightBeat));
+  assign weight_take = beat_valid_q && (beat_index_q >= BeatWidth'(DwWeightBeat))
+                       && (beat_index_q < BeatWidth'(DwWeightBeat + DwWeightBeats));
+  assign weight_addr = {beat_pbuf_q, weight_beat[WBankWidth+:GroupWidth]};
 
   for (genvar bank = 0; bank < NumWBanks; bank++) begin : g_wbank
     cgn_ram_1r1w #(
@@ -191,28 +208,35 @@ module cgn_vpu_param
       .rd_data_o(dw_weight_o[BeatBytes*8*bank+:BeatBytes*8]),
       .wr_en_i  (weight_take && (weight_beat[WBankWidth-1:0] == WBankWidth'(bank))),
       .wr_addr_i(weight_addr),
-      .wr_data_i(prm_rsp_i.data)
+      .wr_data_i(beat_data_q)
     );
   end
 
   // ---------------------------------------------------------------------------
   // Activation tables
   // ---------------------------------------------------------------------------
-  logic [256*8-1:0] table_q    [2];
+  logic [256*8-1:0] table_q     [2];
+  logic [256*8-1:0] table_out_q;
   logic             table_beat;
   logic [      2:0] table_part;
 
-  assign table_beat = take && (beat_q >= BeatWidth'(TableBeat))
-                      && (beat_q < BeatWidth'(TableBeat + TableBeats));
-  assign table_part = 3'(beat_q - BeatWidth'(TableBeat));
+  assign table_beat = beat_valid_q && (beat_index_q >= BeatWidth'(TableBeat))
+                      && (beat_index_q < BeatWidth'(TableBeat + TableBeats));
+  assign table_part = 3'(beat_index_q - BeatWidth'(TableBeat));
 
   always_ff @(posedge clk_i) begin
     if (table_beat) begin
-      table_q[pbuf_q][256*table_part+:256] <= prm_rsp_i.data;
+      table_q[beat_pbuf_q][256*table_part+:256] <= beat_data_q;
     end
   end
 
-  assign table_o = {table_q[1], table_q[0]};
+  // The lanes see one registered table, so the buffer select and its fanout
+  // stay out of the lookup stage
+  always_ff @(posedge clk_i) begin
+    table_out_q <= table_q[table_pbuf_i];
+  end
+
+  assign table_o = table_out_q;
 
   // ---------------------------------------------------------------------------
   // Assertions
