@@ -87,7 +87,7 @@ package cgn_pkg;
   localparam int unsigned LogProbWidth   = 19;
 
   // Register stages of cgn_vpu_lane, from its accumulator input to its value output
-  localparam int unsigned VpuLaneLatency = 8;
+  localparam int unsigned VpuLaneLatency = 6;
 
   typedef logic [CtxWidth-1:0]      ctx_id_t;
   typedef logic [SlotWidth-1:0]     slot_id_t;

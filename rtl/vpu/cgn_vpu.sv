@@ -62,11 +62,19 @@ module cgn_vpu
   // Output and residual queues cover the pipeline and the credit loop
   localparam int unsigned OutDepth = 32;
   localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
-  localparam int unsigned ResDepth = 32;
+
+  // Sixteen lanes give a 32-word residual queue of exactly 4,096 bits, which
+  // the RAM wrapper keeps in flops. Doubling it fills two regfile macros in
+  // about a quarter of that area.
+  localparam int unsigned ResDepth = (Dim > 16) ? 32 : 64;
   localparam int unsigned ResCntWidth = $clog2(ResDepth + 1);
 
-  // Stage where the lanes present their results
+  // Stage where the lanes present their results, and the slot stages that
+  // meet the lane's saturation, table and residual steps
   localparam int unsigned LaneStages = VpuLaneLatency + 1;
+  localparam int unsigned ReluStage = LaneStages - 3;
+  localparam int unsigned TableStage = LaneStages - 2;
+  localparam int unsigned ResidualStage = LaneStages - 1;
 
   typedef enum logic [1:0] {
     CmdIdle,
@@ -256,7 +264,7 @@ module cgn_vpu
     .bias_o         (bias),
     .mult_o         (mult),
     .shift_o        (shift),
-    .table_pbuf_i   (tag_q[6].pbuf),
+    .table_pbuf_i   (tag_q[ReluStage].pbuf),
     .table_o        (lane_table),
     .dw_rd_en_i     (dw_prm_rd),
     .dw_rd_pbuf_i   (dw_prm_pbuf),
@@ -337,10 +345,10 @@ module cgn_vpu
       .bias_i    (bias[32*lane+:32]),
       .mult_i    (mult[16*lane+:16]),
       .shift_i   (shift[6*lane+:6]),
-      .relu_i    (tag_q[6].act == ActRelu),
-      .table_en_i(tag_q[7].act == ActTable),
+      .relu_i    (tag_q[ReluStage].act == ActRelu),
+      .table_en_i(tag_q[TableStage].act == ActTable),
       .table_i   (lane_table),
-      .residual_i(tag_q[8].residual && !tag_q[8].tail),
+      .residual_i(tag_q[ResidualStage].residual && !tag_q[ResidualStage].tail),
       .res_i     (res_data[8*lane+:8]),
       .value_o   (lane_value[8*lane+:8]),
       .logit_o   (lane_logit[16*lane+:16])
@@ -353,7 +361,8 @@ module cgn_vpu
   logic res_valid;
   logic pf_idle;
 
-  assign res_pop = tag_q[8].valid && !tag_q[8].tail && tag_q[8].residual;
+  assign res_pop = tag_q[ResidualStage].valid && !tag_q[ResidualStage].tail
+                   && tag_q[ResidualStage].residual;
 
   cgn_vpu_prefetch #(
     .Cfg     (Cfg),

@@ -89,38 +89,27 @@ module cgn_vpu_lane
     k2_q        <= k1_q;
   end
 
-  wide_t              product_q;
-  wide_t              round3_q;
+  // ---------------------------------------------------------------------------
+  // Combine the halves and add the rounding constant
+  // ---------------------------------------------------------------------------
+  wide_t              rounded_q;
   logic  [KWidth-1:0] k3_q;
 
   always_ff @(posedge clk_i) begin
-    product_q <= (wide_t'(high_q) <<< 16) + wide_t'({1'b0, low_q});
-    round3_q  <= round_const(k2_q, negative2_q);
-    k3_q      <= k2_q;
+    rounded_q <= (wide_t'(high_q) <<< 16) + wide_t'({1'b0, low_q}) + round_const(k2_q, negative2_q);
+    k3_q <= k2_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Round and shift
-  // ---------------------------------------------------------------------------
-  wide_t              rounded_q;
-  logic  [KWidth-1:0] k4_q;
-  wide_t              shifted_q;
-
-  always_ff @(posedge clk_i) begin
-    rounded_q <= product_q + round3_q;
-    k4_q      <= k3_q;
-    shifted_q <= rounded_q >>> k4_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Saturate, activation and residual
+  // Shift, saturate and activation
   // ---------------------------------------------------------------------------
   logic signed [  7:0] sat_q;
   logic        [ 15:0] row_q;
   logic        [ 15:0] column_q;
-  logic signed [ 15:0] logit6_q;
+  logic signed [ 15:0] logit4_q;
   logic signed [  7:0] act_q;
-  logic signed [ 15:0] logit7_q;
+  logic signed [ 15:0] logit5_q;
+  wide_t               shifted;
   logic signed [  7:0] sat_value;
   logic signed [  7:0] relu_value;
   logic        [  7:0] entry;
@@ -128,7 +117,8 @@ module cgn_vpu_lane
   logic        [127:0] row_entries;
   logic signed [  8:0] res_sum;
 
-  assign sat_value  = sat8(shifted_q);
+  assign shifted    = rounded_q >>> k3_q;
+  assign sat_value  = sat8(shifted);
   assign relu_value = (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
   assign entry      = {!relu_value[7], relu_value[6:0]};
 
@@ -138,7 +128,7 @@ module cgn_vpu_lane
     sat_q    <= relu_value;
     row_q    <= 16'(1) << entry[7:4];
     column_q <= 16'(1) << entry[3:0];
-    logit6_q <= sat16(shifted_q);
+    logit4_q <= sat16(shifted);
   end
 
   // Table lookup
@@ -155,14 +145,14 @@ module cgn_vpu_lane
 
   always_ff @(posedge clk_i) begin
     act_q    <= table_en_i ? looked_up : sat_q;
-    logit7_q <= logit6_q;
+    logit5_q <= logit4_q;
   end
 
   assign res_sum = 9'(act_q) + 9'(res_i);
 
   always_ff @(posedge clk_i) begin
     value_o <= residual_i ? sat8(wide_t'(res_sum)) : act_q;
-    logit_o <= logit7_q;
+    logit_o <= logit5_q;
   end
 
 endmodule
