@@ -397,7 +397,7 @@ module cgn_vpu
   logic       [2*VecWidth-1:0] placed;
   logic       [  VecWidth-1:0] merged;
   logic       [ ByteWidth-1:0] byte_offset;
-  logic       [ ByteWidth+1:0] fill_end;
+  logic       [ ByteWidth+1:0] fill_end_q;
   logic                        pack_valid_q;
   spad_addr_t                  pack_addr_q;
   logic       [  VecWidth-1:0] pack_word_q;
@@ -411,14 +411,25 @@ module cgn_vpu
   assign last_tag    = tag_q[LaneStages];
   assign last_pos    = position_q[LaneStages];
   assign byte_offset = last_pos[ByteWidth-1:0];
-  assign fill_end    = (ByteWidth + 2)'(byte_offset) + (ByteWidth + 2)'(last_tag.cout);
+
+  // Fill level and lane mask are set up one stage ahead of the packing
+  always_ff @(posedge clk_i) begin
+    fill_end_q <= (ByteWidth + 2)'(position_q[LaneStages-1][ByteWidth-1:0])
+                  + (ByteWidth + 2)'(tag_q[LaneStages-1].cout);
+  end
 
   // Channels at or above cout are pad bytes and are written as zero
   for (genvar lane = 0; lane < Dim; lane++) begin : g_mask
     logic [8:0] channel;
+    logic       live_q;
 
-    assign channel           = 9'(lane) + 9'({last_tag.group, ByteWidth'(0)});
-    assign masked[8*lane+:8] = (channel < last_tag.cout) ? lane_value[8*lane+:8] : 8'h00;
+    assign channel = 9'(lane) + 9'({tag_q[LaneStages-1].group, ByteWidth'(0)});
+
+    always_ff @(posedge clk_i) begin
+      live_q <= (channel < tag_q[LaneStages-1].cout);
+    end
+
+    assign masked[8*lane+:8] = live_q ? lane_value[8*lane+:8] : 8'h00;
   end
 
   assign placed = {{VecWidth{1'b0}}, masked} << {byte_offset, 3'b000};
@@ -442,7 +453,7 @@ module cgn_vpu
         push_next.write = 1'b1;
         push_next.addr  = last_pos;
         push_next.data  = masked;
-      end else if (fill_end >= (ByteWidth + 2)'(Dim)) begin
+      end else if (fill_end_q >= (ByteWidth + 2)'(Dim)) begin
         push_now        = 1'b1;
         push_next.write = 1'b1;
         push_next.addr  = word_of(last_pos);
@@ -463,8 +474,8 @@ module cgn_vpu
       if (last_tag.valid && last_tag.tail && last_tag.layer_end) begin
         pack_valid_q <= 1'b0;
       end else if (last_tag.valid && !last_tag.tail && last_tag.packed_out) begin
-        if (fill_end >= (ByteWidth + 2)'(Dim)) begin
-          pack_valid_q <= (fill_end != (ByteWidth + 2)'(Dim));
+        if (fill_end_q >= (ByteWidth + 2)'(Dim)) begin
+          pack_valid_q <= (fill_end_q != (ByteWidth + 2)'(Dim));
           pack_addr_q  <= word_of(last_pos) + 1'b1;
         end else begin
           pack_valid_q <= 1'b1;
@@ -477,7 +488,7 @@ module cgn_vpu
   always_ff @(posedge clk_i) begin
     push_q <= push_next;
     if (last_tag.valid && !last_tag.tail && last_tag.packed_out) begin
-      pack_word_q <= (fill_end >= (ByteWidth + 2)'(Dim)) ? placed[VecWidth+:VecWidth] : merged;
+      pack_word_q <= (fill_end_q >= (ByteWidth + 2)'(Dim)) ? placed[VecWidth+:VecWidth] : merged;
     end
   end
 
