@@ -45,10 +45,10 @@ module cgn_mxu_row
   // ---------------------------------------------------------------------------
   // Weight chain
   // ---------------------------------------------------------------------------
-  // Tile rows pass down the array one row per cycle, and the row whose index
-  // has counted down to zero keeps the word. Row r is written r + 1 cycles
-  // after the loader, which is exactly in time for the first vector of the
-  // bank in the last row.
+  // Tile rows pass down the array one row per cycle with a row count that
+  // drops by one at every row, and the row that receives a count of zero
+  // keeps the word. Row r is written r + 1 cycles after the loader, which is
+  // exactly in time for the first vector of the bank in the last row.
   logic                         load_valid_q;
   logic                         load_bank_q;
   logic        [IndexWidth-1:0] load_index_q;
@@ -64,13 +64,13 @@ module cgn_mxu_row
 
   always_ff @(posedge clk_i) begin
     load_bank_q  <= wgt_bank_i;
-    load_index_q <= wgt_index_i;
+    load_index_q <= wgt_index_i - 1'b1;
     load_data_q  <= wgt_data_i;
   end
 
   assign wgt_valid_o = load_valid_q;
   assign wgt_bank_o  = load_bank_q;
-  assign wgt_index_o = load_index_q - 1'b1;
+  assign wgt_index_o = load_index_q;
   assign wgt_data_o  = load_data_q;
 
   // ---------------------------------------------------------------------------
@@ -78,7 +78,7 @@ module cgn_mxu_row
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i) begin
     for (int col = 0; col < Dim; col++) begin
-      if (load_valid_q && (load_index_q == '0)) begin
+      if (load_valid_q && (load_index_q == '1)) begin
         weight_q[load_bank_q][col] <= load_data_q[8*col+:8];
       end
     end

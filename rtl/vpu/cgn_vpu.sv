@@ -231,6 +231,7 @@ module cgn_vpu
   logic [   Dim*32-1:0] bias;
   logic [   Dim*16-1:0] mult;
   logic [    Dim*6-1:0] shift;
+  logic                 table_pbuf;
   logic [    256*8-1:0] lane_table;
   logic                 dw_prm_rd;
   logic                 dw_prm_pbuf;
@@ -264,7 +265,7 @@ module cgn_vpu
     .bias_o         (bias),
     .mult_o         (mult),
     .shift_o        (shift),
-    .table_pbuf_i   (tag_q[ReluStage].pbuf),
+    .table_pbuf_i   (table_pbuf),
     .table_o        (lane_table),
     .dw_rd_en_i     (dw_prm_rd),
     .dw_rd_pbuf_i   (dw_prm_pbuf),
@@ -311,6 +312,8 @@ module cgn_vpu
       end
     end
   end
+
+  assign table_pbuf = tag_q[ReluStage].pbuf;
 
   // Packed maps place step t at byte t * cout, full maps at word t * groups
   assign step_scale = tag_q[1].packed_out ? tag_q[1].cout : 9'(word_groups(tag_q[1].cout));
