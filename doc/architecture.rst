@@ -101,7 +101,9 @@ is split into near-equal time blocks, which keeps passes of short chunks long en
 
 The first pass of an output group writes the accumulator, middle passes add to it, and the last pass sends the sums
 to post-processing. The shadow weights of the next tile load during the current pass, and the swap travels with the
-data wavefront, so passes run back to back. A pass starts only with its tile completely in the shadow.
+data wavefront, so passes run back to back. A pass starts only with its tile completely in the shadow. Tile rows
+enter the array at its first row and move down one row per cycle, so every row of processing elements connects only
+to its neighbours.
 
 4.2 Scratchpad
 --------------
