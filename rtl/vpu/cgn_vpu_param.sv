@@ -134,23 +134,40 @@ module cgn_vpu_param
 
     logic [BankWidth+GroupWidth-1:0] rel_beat;
     logic                            set_beat;
-    logic [            GroupWidth:0] write_addr;
     logic [            GroupWidth:0] read_addr;
     logic                            read_en;
     logic [              Dim*32-1:0] bias;
     logic [              Dim*16-1:0] mult;
     logic [               Dim*6-1:0] shift;
 
-    assign rel_beat = (BankWidth + GroupWidth)'(beat_index_q - BeatWidth'(FirstBeat));
-    assign set_beat   = beat_valid_q && (beat_index_q < BeatWidth'(FirstBeat + ChannelBeats))
-                        && ((set == 0) || (beat_index_q >= BeatWidth'(FirstBeat)));
-    assign write_addr = {beat_pbuf_q, rel_beat[BankWidth+:GroupWidth]};
+    assign rel_beat = (BankWidth + GroupWidth)'(beat_q - BeatWidth'(FirstBeat));
+    assign set_beat   = take_now && (beat_q < BeatWidth'(FirstBeat + ChannelBeats))
+                        && ((set == 0) || (beat_q >= BeatWidth'(FirstBeat)));
     assign read_addr  = (set == 0) ? {rd_pbuf_i, GroupWidth'(rd_group_i)}
                                    : {dw_rd_pbuf_i, GroupWidth'(dw_rd_group_i)};
     assign read_en = (set == 0) ? rd_en_i : dw_rd_en_i;
 
     for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+      logic                                  hit;
+      logic                                  write_q;
+      logic [                  GroupWidth:0] write_addr_q;
       logic [RecordsPerBeat*RecordWidth-1:0] records;
+
+      assign hit = set_beat && (rel_beat[BankWidth-1:0] == BankWidth'(bank));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          write_q <= 1'b0;
+        end else begin
+          write_q <= hit;
+        end
+      end
+
+      // Each bank keeps its own write address, zero between its beats, so no
+      // address bit drives the macros of more than one bank
+      always_ff @(posedge clk_i) begin
+        write_addr_q <= hit ? {pbuf_q, rel_beat[BankWidth+:GroupWidth]} : '0;
+      end
 
       cgn_ram_1r1w #(
         .Width(RecordsPerBeat * RecordWidth),
@@ -160,8 +177,8 @@ module cgn_vpu_param
         .rd_en_i  (read_en),
         .rd_addr_i(read_addr),
         .rd_data_o(records),
-        .wr_en_i  (set_beat && (rel_beat[BankWidth-1:0] == BankWidth'(bank))),
-        .wr_addr_i(write_addr),
+        .wr_en_i  (write_q),
+        .wr_addr_i(write_addr_q),
         .wr_data_i(write_records)
       );
 
@@ -190,14 +207,30 @@ module cgn_vpu_param
   // ---------------------------------------------------------------------------
   logic [WBankWidth+GroupWidth-1:0] weight_beat;
   logic                             weight_take;
-  logic [             GroupWidth:0] weight_addr;
 
-  assign weight_beat = (WBankWidth + GroupWidth)'(beat_index_q - BeatWidth'(DwWeightBeat));
-  assign weight_take = beat_valid_q && (beat_index_q >= BeatWidth'(DwWeightBeat))
-                       && (beat_index_q < BeatWidth'(DwWeightBeat + DwWeightBeats));
-  assign weight_addr = {beat_pbuf_q, weight_beat[WBankWidth+:GroupWidth]};
+  assign weight_beat = (WBankWidth + GroupWidth)'(beat_q - BeatWidth'(DwWeightBeat));
+  assign weight_take = take_now && (beat_q >= BeatWidth'(DwWeightBeat))
+                       && (beat_q < BeatWidth'(DwWeightBeat + DwWeightBeats));
 
   for (genvar bank = 0; bank < NumWBanks; bank++) begin : g_wbank
+    logic                hit;
+    logic                write_q;
+    logic [GroupWidth:0] write_addr_q;
+
+    assign hit = weight_take && (weight_beat[WBankWidth-1:0] == WBankWidth'(bank));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        write_q <= 1'b0;
+      end else begin
+        write_q <= hit;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      write_addr_q <= hit ? {pbuf_q, weight_beat[WBankWidth+:GroupWidth]} : '0;
+    end
+
     cgn_ram_1r1w #(
       .Width(BeatBytes * 8),
       .Depth(2 * GroupsPerBuf)
@@ -206,8 +239,8 @@ module cgn_vpu_param
       .rd_en_i  (dw_rd_en_i),
       .rd_addr_i({dw_rd_pbuf_i, GroupWidth'(dw_rd_group_i)}),
       .rd_data_o(dw_weight_o[BeatBytes*8*bank+:BeatBytes*8]),
-      .wr_en_i  (weight_take && (weight_beat[WBankWidth-1:0] == WBankWidth'(bank))),
-      .wr_addr_i(weight_addr),
+      .wr_en_i  (write_q),
+      .wr_addr_i(write_addr_q),
       .wr_data_i(beat_data_q)
     );
   end
