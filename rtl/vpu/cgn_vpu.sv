@@ -64,11 +64,19 @@ module cgn_vpu
   // Output and residual queues cover the pipeline and the credit loop
   localparam int unsigned OutDepth = 32;
   localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
-  localparam int unsigned ResDepth = 32;
+
+  // Sixteen lanes give a 32-word residual queue of exactly 4,096 bits, which
+  // the RAM wrapper keeps in flops. Doubling it fills two regfile macros in
+  // about a quarter of that area.
+  localparam int unsigned ResDepth = (Dim > 16) ? 32 : 64;
   localparam int unsigned ResCntWidth = $clog2(ResDepth + 1);
 
-  // Stage where the lanes present their results
+  // Stage where the lanes present their results, and the slot stages that
+  // meet the lane's saturation, table and residual steps
   localparam int unsigned LaneStages = VpuLaneLatency + 1;
+  localparam int unsigned ReluStage = LaneStages - 3;
+  localparam int unsigned TableStage = LaneStages - 2;
+  localparam int unsigned ResidualStage = LaneStages - 1;
 
   typedef enum logic [1:0] {
     CmdIdle,
@@ -225,7 +233,8 @@ module cgn_vpu
   logic [   Dim*32-1:0] bias;
   logic [   Dim*16-1:0] mult;
   logic [    Dim*6-1:0] shift;
-  logic [  2*256*8-1:0] tables;
+  logic                 table_pbuf;
+  logic [    256*8-1:0] lane_table;
   logic                 dw_prm_rd;
   logic                 dw_prm_pbuf;
   logic [GroupBits-1:0] dw_prm_group;
@@ -234,7 +243,9 @@ module cgn_vpu
   logic [    Dim*6-1:0] dw_shift;
   logic [  Dim*128-1:0] dw_weight;
 
-  assign param_rd = vec_admit;
+  // Records are read in every vector cycle from registered state, which keeps
+  // the input handshake away from the buffer macros
+  assign param_rd = (cmd_state_q == CmdVectors);
 
   cgn_vpu_param #(
     .Cfg      (Cfg),
@@ -256,7 +267,8 @@ module cgn_vpu
     .bias_o         (bias),
     .mult_o         (mult),
     .shift_o        (shift),
-    .table_o        (tables),
+    .table_pbuf_i   (table_pbuf),
+    .table_o        (lane_table),
     .dw_rd_en_i     (dw_prm_rd),
     .dw_rd_pbuf_i   (dw_prm_pbuf),
     .dw_rd_group_i  (dw_prm_group),
@@ -303,6 +315,8 @@ module cgn_vpu
     end
   end
 
+  assign table_pbuf = tag_q[ReluStage].pbuf;
+
   // Packed maps place step t at byte t * cout, full maps at word t * groups
   assign step_scale = tag_q[1].packed_out ? tag_q[1].cout : 9'(word_groups(tag_q[1].cout));
 
@@ -327,10 +341,7 @@ module cgn_vpu
   // Only the class lanes carry logits
   logic [Dim*16-1:0] lane_logit;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ 256*8-1:0] lane_table;
   logic [ Dim*8-1:0] res_data;
-
-  assign lane_table = tables[256*8*tag_q[7].pbuf+:256*8];
 
   for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
     cgn_vpu_lane u_lane (
@@ -339,10 +350,10 @@ module cgn_vpu
       .bias_i    (bias[32*lane+:32]),
       .mult_i    (mult[16*lane+:16]),
       .shift_i   (shift[6*lane+:6]),
-      .relu_i    (tag_q[6].act == ActRelu),
-      .table_en_i(tag_q[7].act == ActTable),
+      .relu_i    (tag_q[ReluStage].act == ActRelu),
+      .table_en_i(tag_q[TableStage].act == ActTable),
       .table_i   (lane_table),
-      .residual_i(tag_q[8].residual && !tag_q[8].tail),
+      .residual_i(tag_q[ResidualStage].residual && !tag_q[ResidualStage].tail),
       .res_i     (res_data[8*lane+:8]),
       .value_o   (lane_value[8*lane+:8]),
       .logit_o   (lane_logit[16*lane+:16])
@@ -355,7 +366,8 @@ module cgn_vpu
   logic res_valid;
   logic pf_idle;
 
-  assign res_pop = tag_q[8].valid && !tag_q[8].tail && tag_q[8].residual;
+  assign res_pop = tag_q[ResidualStage].valid && !tag_q[ResidualStage].tail
+                   && tag_q[ResidualStage].residual;
 
   cgn_vpu_prefetch #(
     .Cfg     (Cfg),
@@ -390,7 +402,7 @@ module cgn_vpu
   logic       [2*VecWidth-1:0] placed;
   logic       [  VecWidth-1:0] merged;
   logic       [ ByteWidth-1:0] byte_offset;
-  logic       [ ByteWidth+1:0] fill_end;
+  logic       [ ByteWidth+1:0] fill_end_q;
   logic                        pack_valid_q;
   spad_addr_t                  pack_addr_q;
   logic       [  VecWidth-1:0] pack_word_q;
@@ -404,14 +416,25 @@ module cgn_vpu
   assign last_tag    = tag_q[LaneStages];
   assign last_pos    = position_q[LaneStages];
   assign byte_offset = last_pos[ByteWidth-1:0];
-  assign fill_end    = (ByteWidth + 2)'(byte_offset) + (ByteWidth + 2)'(last_tag.cout);
+
+  // Fill level and lane mask are set up one stage ahead of the packing
+  always_ff @(posedge clk_i) begin
+    fill_end_q <= (ByteWidth + 2)'(position_q[LaneStages-1][ByteWidth-1:0])
+                  + (ByteWidth + 2)'(tag_q[LaneStages-1].cout);
+  end
 
   // Channels at or above cout are pad bytes and are written as zero
   for (genvar lane = 0; lane < Dim; lane++) begin : g_mask
     logic [8:0] channel;
+    logic       live_q;
 
-    assign channel           = 9'(lane) + 9'({last_tag.group, ByteWidth'(0)});
-    assign masked[8*lane+:8] = (channel < last_tag.cout) ? lane_value[8*lane+:8] : 8'h00;
+    assign channel = 9'(lane) + 9'({tag_q[LaneStages-1].group, ByteWidth'(0)});
+
+    always_ff @(posedge clk_i) begin
+      live_q <= (channel < tag_q[LaneStages-1].cout);
+    end
+
+    assign masked[8*lane+:8] = live_q ? lane_value[8*lane+:8] : 8'h00;
   end
 
   assign placed = {{VecWidth{1'b0}}, masked} << {byte_offset, 3'b000};
@@ -435,7 +458,7 @@ module cgn_vpu
         push_next.write = 1'b1;
         push_next.addr  = last_pos;
         push_next.data  = masked;
-      end else if (fill_end >= (ByteWidth + 2)'(Dim)) begin
+      end else if (fill_end_q >= (ByteWidth + 2)'(Dim)) begin
         push_now        = 1'b1;
         push_next.write = 1'b1;
         push_next.addr  = word_of(last_pos);
@@ -456,8 +479,8 @@ module cgn_vpu
       if (last_tag.valid && last_tag.tail && last_tag.layer_end) begin
         pack_valid_q <= 1'b0;
       end else if (last_tag.valid && !last_tag.tail && last_tag.packed_out) begin
-        if (fill_end >= (ByteWidth + 2)'(Dim)) begin
-          pack_valid_q <= (fill_end != (ByteWidth + 2)'(Dim));
+        if (fill_end_q >= (ByteWidth + 2)'(Dim)) begin
+          pack_valid_q <= (fill_end_q != (ByteWidth + 2)'(Dim));
           pack_addr_q  <= word_of(last_pos) + 1'b1;
         end else begin
           pack_valid_q <= 1'b1;
@@ -470,7 +493,7 @@ module cgn_vpu
   always_ff @(posedge clk_i) begin
     push_q <= push_next;
     if (last_tag.valid && !last_tag.tail && last_tag.packed_out) begin
-      pack_word_q <= (fill_end >= (ByteWidth + 2)'(Dim)) ? placed[VecWidth+:VecWidth] : merged;
+      pack_word_q <= (fill_end_q >= (ByteWidth + 2)'(Dim)) ? placed[VecWidth+:VecWidth] : merged;
     end
   end
 
