@@ -54,13 +54,23 @@ CGN_MACROS = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
              fakeram7_256x34 fakeram7_2048x39 fakeram7_64x21 fakeram7_64x25 \
              fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 
-export ADDITIONAL_LEFS = $(foreach m,$(CGN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+# Blocks synthesized as designs of their own come back as an abstract, a LEF
+# and one Liberty timing model per corner in CGN_BLOCK_DIR
+CGN_BLOCKS    ?=
+CGN_BLOCK_DIR ?=
+
+export ADDITIONAL_LEFS = $(foreach m,$(CGN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef) \
+                         $(foreach b,$(CGN_BLOCKS),$(CGN_BLOCK_DIR)/$(b).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export SYNTH_BLACKBOXES = $(CGN_BLOCKS)
 
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(foreach b,$(CGN_BLOCKS),$(CGN_BLOCK_DIR)/$(b)_WC.lib)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(foreach b,$(CGN_BLOCKS),$(CGN_BLOCK_DIR)/$(b)_BC.lib)
+
+# Arrays of flops above this size stop synthesis as unmapped memories
+export SYNTH_MEMORY_MAX_BITS ?= 4096
 
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2

@@ -10,6 +10,17 @@ set out_file $::env(CGN_REPORT)
 
 load_design $stage.odb $stage.sdc
 
+# Parasitics and clocks as far as the stage has them
+set stage_number [string index $stage 0]
+if { $stage == "6_final" && [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} elseif { $stage_number >= 3 } {
+  estimate_parasitics -placement
+}
+if { $stage_number >= 4 } {
+  set_propagated_clock [all_clocks]
+}
+
 # -----------------------------------------------------------------------------
 # Path helpers
 # -----------------------------------------------------------------------------

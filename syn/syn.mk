@@ -1,11 +1,12 @@
 # =============================================================================
 # syn.mk
-# Synthesis and layout targets on the OpenROAD flow
+# Synthesis, layout and gate-level targets on the OpenROAD flow
 # =============================================================================
 
 SYN_MK      := $(lastword $(MAKEFILE_LIST))
 FLOW_HOME   ?= /opt/orfs/flow
 BUILD       ?= build
+PYTHON      ?= python3
 SYN_CONFIG  := $(abspath syn/config.mk)
 SYN_REPORT  := $(abspath syn/report.tcl)
 SYN_BUILD   := $(abspath $(BUILD))
@@ -16,37 +17,70 @@ PNR_STAGE   ?= finish
 
 # Designs for make synth, all at the default configuration. The whole of
 # cgn_top at full size does not synthesize within the hour on one machine, so
-# the units are taken one at a time. SYN_UNITS=cgn_top selects the whole design.
-SYN_UNITS   ?= cgn_regs cgn_cmd cgn_mtab cgn_seq cgn_sig cgn_dma cgn_trace cgn_beam \
-               cgn_vpu cgn_spad cgn_mxu
+# the units are taken one at a time.
+SYN_UNITS   ?= cgn_regs cgn_cmd cgn_mtab cgn_sig cgn_dma cgn_spad cgn_mxu \
+               cgn_seq cgn_trace cgn_beam cgn_vpu
 
 ORFS = nice -n 10 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_CONFIG)
 
-# Report of the latest result of a run, in the run's own directory
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+# Summary of every stage a run has reached (synthesis, floorplan, route), then
+# the checked digest of flow_report.py. A report newer than its stage is kept.
 define syn_report
-	@stage=$$(ls $(2)/results/asap7/$(1)/base/ 2>/dev/null \
-	  | sed -n 's/^\([1-6]_[a-z]*\)\.odb$$/\1/p' | sort | tail -1); \
-	$(ORFS) UNIT=$(1) WORK_HOME=$(2) $(3) run RUN_SCRIPT=$(SYN_REPORT) \
-	  CGN_STAGE=$$stage CGN_REPORT=$(2)/$(1)_$$stage.rpt > $(2)/report.log 2>&1 \
-	  || { tail -20 $(2)/report.log; exit 1; }; \
-	cat $(2)/$(1)_$$stage.rpt
+	@set -e; results=$(2)/results/asap7/$(1)/base; \
+	for stage in 1_synth 2_floorplan 5_route 6_final; do \
+	  [ -f $$results/$$stage.odb ] || continue; \
+	  [ $$stage != 5_route ] || [ ! -f $$results/6_final.odb ] || continue; \
+	  [ ! $(2)/$(1)_$$stage.rpt -nt $$results/$$stage.odb ] || continue; \
+	  $(ORFS) UNIT=$(1) WORK_HOME=$(2) $(3) run RUN_SCRIPT=$(SYN_REPORT) \
+	    CGN_STAGE=$$stage CGN_REPORT=$(2)/$(1)_$$stage.rpt > $(2)/report_$$stage.log 2>&1 \
+	    || { tail -20 $(2)/report_$$stage.log; rm -f $(2)/$(1)_$$stage.rpt; exit 1; }; \
+	done
+	@$(PYTHON) syn/flow_report.py $(2)
 endef
+
+syn-report:
+	$(call syn_report,$(SYN_RUN_UNIT),$(SYN_RUN_DIR),$(SYN_RUN_ARGS))
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis and timing
 # -----------------------------------------------------------------------------
-synth:
-	@set -e; for u in $(SYN_UNITS); do \
-	  mkdir -p $(SYN_BUILD)/syn/$$u; \
-	  echo "== synth $$u (default configuration)"; \
-	  $(ORFS) UNIT=$$u CGN_VARIANT=full WORK_HOME=$(SYN_BUILD)/syn/$$u synth \
-	    > $(SYN_BUILD)/syn/$$u/flow.log 2>&1 || { tail -30 $(SYN_BUILD)/syn/$$u/flow.log; exit 1; }; \
-	  $(MAKE) --no-print-directory -f $(SYN_MK) BUILD=$(BUILD) syn-report SYN_RUN_UNIT=$$u SYN_RUN_DIR=$(SYN_BUILD)/syn/$$u \
-	    SYN_RUN_ARGS=CGN_VARIANT=full; \
-	done
+# cgn_mxu at 64 x 64 is too large to flatten. The row is synthesized once as a
+# design of its own, taken to floorplan for an abstract (LEF and a Liberty
+# model per corner), and the rest of cgn_mxu instances it 64 times as a macro.
+SYN_ROW         := cgn_mxu_row
+SYN_ROW_RESULTS := $(SYN_BUILD)/syn/$(SYN_ROW)/results/asap7/$(SYN_ROW)/base
+SYN_RUNS        := $(patsubst cgn_mxu,$(SYN_ROW) cgn_mxu,$(SYN_UNITS))
 
-syn-report:
-	$(call syn_report,$(SYN_RUN_UNIT),$(SYN_RUN_DIR),$(SYN_RUN_ARGS))
+SYN_GOAL_$(SYN_ROW)   := floorplan
+SYN_ARGS_cgn_mxu      := CGN_BLOCKS=$(SYN_ROW) CGN_BLOCK_DIR=$(SYN_ROW_RESULTS)
+
+define syn_run
+	@mkdir -p $(SYN_BUILD)/syn/$(1)
+	@echo "== synth $(1) (default configuration)"
+	@$(ORFS) UNIT=$(1) CGN_VARIANT=full WORK_HOME=$(SYN_BUILD)/syn/$(1) $(SYN_ARGS_$(1)) \
+	  $(or $(SYN_GOAL_$(1)),synth) > $(SYN_BUILD)/syn/$(1)/flow.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/syn/$(1)/flow.log; exit 1; }
+endef
+
+synth: $(addprefix synth-,$(SYN_UNITS))
+	@$(PYTHON) syn/flow_report.py --table $(addprefix $(SYN_BUILD)/syn/,$(SYN_RUNS)) \
+	  | tee $(SYN_BUILD)/syn/summary.md
+
+synth-%:
+	$(call syn_run,$*)
+	$(call syn_report,$*,$(SYN_BUILD)/syn/$*,CGN_VARIANT=full $(SYN_ARGS_$*))
+
+synth-cgn_mxu: synth-$(SYN_ROW)
+
+synth-$(SYN_ROW):
+	$(call syn_run,$(SYN_ROW))
+	@$(ORFS) UNIT=$(SYN_ROW) CGN_VARIANT=full WORK_HOME=$(SYN_BUILD)/syn/$(SYN_ROW) \
+	  ABSTRACT_SOURCE=2_floorplan do-generate_abstract > $(SYN_BUILD)/syn/$(SYN_ROW)/abstract.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/syn/$(SYN_ROW)/abstract.log; exit 1; }
+	$(call syn_report,$(SYN_ROW),$(SYN_BUILD)/syn/$(SYN_ROW),CGN_VARIANT=full)
 
 # -----------------------------------------------------------------------------
 # Place and route of one unit
@@ -56,7 +90,7 @@ pnr:
 	@echo "== pnr $(UNIT) to $(PNR_STAGE) (place-and-route configuration)"
 	@$(ORFS) UNIT=$(UNIT) WORK_HOME=$(SYN_BUILD)/pnr/$(UNIT) $(PNR_STAGE) \
 	  > $(SYN_BUILD)/pnr/$(UNIT)/flow.log 2>&1 || { tail -30 $(SYN_BUILD)/pnr/$(UNIT)/flow.log; exit 1; }
-	@$(MAKE) --no-print-directory -f $(SYN_MK) BUILD=$(BUILD) syn-report SYN_RUN_UNIT=$(UNIT) SYN_RUN_DIR=$(SYN_BUILD)/pnr/$(UNIT)
+	$(call syn_report,$(UNIT),$(SYN_BUILD)/pnr/$(UNIT),)
 
 # -----------------------------------------------------------------------------
 # Macro models against flop references
@@ -71,3 +105,5 @@ syn-ramcheck:
 	@$(SYN_BUILD)/syn/ramcheck/Vtb_cgn_ram_asap7 | grep -E "^(PASS|FAIL)"
 
 .PHONY: synth syn-report pnr syn-ramcheck
+
+include syn/gate.mk
