@@ -63,6 +63,9 @@ export ADDITIONAL_LEFS = $(foreach m,$(CGN_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
                          $(foreach b,$(CGN_BLOCKS),$(CGN_BLOCK_DIR)/$(b).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(CGN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export SYNTH_BLACKBOXES = $(CGN_BLOCKS)
+ifneq ($(CGN_BLOCKS),)
+export SYNTH_SCRIPT = $(SYN_DIR)/synth_blocks.tcl
+endif
 
 export CORNER       = WC
 export CORNERS      = WC BC

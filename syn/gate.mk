@@ -34,7 +34,7 @@ gate-netlist:
 # -----------------------------------------------------------------------------
 # smoke test in Verilator
 # -----------------------------------------------------------------------------
-GATE_VFLAGS := --binary --timing -O1 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+GATE_VFLAGS := --binary --timing -O1 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-SPECIFYIGN \
                --x-assign unique --x-initial unique --output-split-cfuncs 500 +define+CGN_ASAP7_MACROS
 
 gate-smoke: gate-netlist $(GATE_COMB) dv/gate/cgn_gate_flops.v dv/gate/tb_gate_top.sv

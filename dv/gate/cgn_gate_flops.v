@@ -3,9 +3,9 @@
 // ASAP7 flip-flop models for Verilator gate runs
 // =============================================================================
 
-// Verilator does not evaluate the UDP tables and timing-check delayed nets of
-// the PDK sequential models, so the flops the flow maps to are restated here.
-// Icarus runs take the PDK models unchanged.
+// The UDP tables and timing-check delayed nets of the PDK sequential models
+// are not evaluated by Verilator, so the flops the flow maps to are restated
+// here. Icarus runs take the PDK models unchanged.
 
 /* verilator lint_off DECLFILENAME */
 /* verilator lint_off MULTITOP */
