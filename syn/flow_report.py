@@ -16,12 +16,13 @@ SUMMARY_LINES = [
     (re.compile(r"(Standard cells|Registers|Macros)\s+(\d+)$"), "int"),
     (re.compile(r"(Cell area|Macro area)\s+([\d.]+) um2$"), "float"),
     (re.compile(r"  (Setup, failing ends)\s+(\d+)$"), "int"),
-    (re.compile(r"  (Setup, from rst_ni|Setup, data|Setup, internal|Hold, data)\s+"
+    (re.compile(r"  (Setup, from rst_ni|Setup, data|Setup, internal|Setup, buffered|Hold, data)\s+"
                 r"(none|-?[\d.]+) ?(?:ps  levels\s+\d+  \S+ -> \S+)?$"), "slack"),
 ]
 HEADER_FIELDS = ("Design", "Stage", "Standard cells", "Registers", "Macros", "Cell area", "Macro area")
 CORNER_FIELDS = ("Setup, data", "Hold, data", "Setup, failing ends")
 CORNERS = ("WC", "BC")
+BUFFERED_STAGES = ("1_synth", "2_floorplan")
 
 DRC_LINES = re.compile(r"(violation type: .+|\s+(srcs|bbox|congestion|comment|type)\b.*|)$")
 
@@ -69,7 +70,8 @@ def parse_summary(path):
     for corner in CORNERS:
         if corner not in fields:
             raise ReportError(f"{path}: no 'Corner {corner}' section")
-        for name in CORNER_FIELDS:
+        required = CORNER_FIELDS + (("Setup, buffered",) if fields["Stage"] in BUFFERED_STAGES else ())
+        for name in required:
             if name not in fields[corner]:
                 raise ReportError(f"{path}: corner {corner} has no '{name}' line")
     return fields
@@ -120,7 +122,7 @@ def unit_report(run_dir, unit):
 
 
 def slack(value):
-    return "none" if value == "none" else f"{value:+.0f}"
+    return "none" if value == "none" else f"{value:+,.0f}"
 
 
 def print_unit(report):
@@ -133,21 +135,24 @@ def print_unit(report):
         line = (f"  {label:10s} cells {stage['Standard cells']:7d}  flops {stage['Registers']:6d}  "
                 f"macros {stage['Macros']:3d}  area {stage['Cell area'] + stage['Macro area']:10.1f} um2")
         for corner in CORNERS:
-            line += (f"  {corner} setup {slack(stage[corner]['Setup, data'])} "
-                     f"hold {slack(stage[corner]['Hold, data'])} ps")
+            line += f"  {corner} setup {slack(stage[corner]['Setup, data'])}"
+            if "Setup, buffered" in stage[corner]:
+                line += f" ({slack(stage[corner]['Setup, buffered'])} buffered)"
+            line += f" hold {slack(stage[corner]['Hold, data'])} ps"
         if key == "route":
             line += f"  DRC {report['drc']}"
         print(line)
 
 
 def print_table(reports):
-    print("| Unit | Cells | Flops | Macros | Worst setup slack, WC (ps) | Failing ends |")
-    print("|------|------:|------:|-------:|---------------------------:|-------------:|")
+    print("| Unit | Cells | Flops | Macros | Worst setup slack, WC (ps) | Failing ends | Buffered (ps) | Target |")
+    print("|------|------:|------:|-------:|---------------------------:|-------------:|--------------:|--------|")
     for report in reports:
         stage = report["1_synth"]
         print(f"| {report['unit']} | {stage['Standard cells']:,} | {stage['Registers']:,} | "
               f"{stage['Macros']} | {slack(stage['WC']['Setup, data'])} | "
-              f"{stage['WC']['Setup, failing ends']} |")
+              f"{stage['WC']['Setup, failing ends']} | {slack(stage['WC']['Setup, buffered'])} | "
+              f"`make synth-{report['unit']}` |")
 
 
 def main():

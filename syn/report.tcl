@@ -133,6 +133,24 @@ foreach name $::env(CORNERS) {
     [llength [find_timing_paths -path_delay max -corner $name -to $data_ends -slack_max 0 \
       -endpoint_path_count 1 -group_path_count 100000]]]
 }
+
+# Full worst paths beside the summary
+report_checks -path_delay max -corner WC -to $data_ends -group_path_count 5 -fields {fanout cap slew} \
+  > [file rootname $out_file]_setup_wc.txt
+report_checks -path_delay min -corner BC -to $data_ends -group_path_count 5 \
+  > [file rootname $out_file]_hold_bc.txt
+
+# Before placement the data nets are unbuffered too. The loaded copy is
+# buffered and resized without wires, never written back, so that logic depth
+# can be told apart from fanout.
+if { $stage_number < 3 } {
+  repair_design
+  foreach name $::env(CORNERS) {
+    dict lappend lines $name [describe_path "  Setup, buffered" \
+      [find_timing_paths -path_delay max -corner $name -to $data_ends -group_path_count 1]]
+  }
+}
+
 dict for {name corner_lines} $lines {
   puts $fh ""
   puts $fh "Corner $name"
@@ -141,11 +159,5 @@ dict for {name corner_lines} $lines {
   }
 }
 close $fh
-
-# Full worst paths beside the summary
-report_checks -path_delay max -corner WC -to $data_ends -group_path_count 5 -fields {fanout cap slew} \
-  > [file rootname $out_file]_setup_wc.txt
-report_checks -path_delay min -corner BC -to $data_ends -group_path_count 5 \
-  > [file rootname $out_file]_hold_bc.txt
 
 puts [exec cat $out_file]

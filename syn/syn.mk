@@ -77,7 +77,8 @@ synth-cgn_mxu: synth-$(SYN_ROW)
 
 synth-$(SYN_ROW):
 	$(call syn_run,$(SYN_ROW))
-	@$(ORFS) UNIT=$(SYN_ROW) CGN_VARIANT=full WORK_HOME=$(SYN_BUILD)/syn/$(SYN_ROW) \
+	@[ $(SYN_ROW_RESULTS)/$(SYN_ROW).lef -nt $(SYN_ROW_RESULTS)/2_floorplan.odb ] \
+	  || $(ORFS) UNIT=$(SYN_ROW) CGN_VARIANT=full WORK_HOME=$(SYN_BUILD)/syn/$(SYN_ROW) \
 	  ABSTRACT_SOURCE=2_floorplan do-generate_abstract > $(SYN_BUILD)/syn/$(SYN_ROW)/abstract.log 2>&1 \
 	  || { tail -30 $(SYN_BUILD)/syn/$(SYN_ROW)/abstract.log; exit 1; }
 	$(call syn_report,$(SYN_ROW),$(SYN_BUILD)/syn/$(SYN_ROW),CGN_VARIANT=full)

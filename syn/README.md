@@ -2,22 +2,26 @@
 
 ## 1 Flow
 
-Every unit is synthesized and laid out on ASAP7 by the stock OpenROAD flow from one configuration (config.mk) and one set of constraints (constraints.sdc). The flow reads the whole file list rtl/cgn_top.f with the slang front end, and the unit named by `UNIT` becomes the top. A unit run always elaborates `Cfg = cgn_pkg::CgnBuildCfg`, which is the place-and-route configuration (16 by 16 array, 64 KiB scratchpad) because `CGN_PNR_BUILD` is defined. The defines `SYNTHESIS` and `CGN_ASAP7_MACROS` are also set, so the RAM wrappers map arrays above 4,096 bits onto fakeram and fakeregfile macros. The mapping is given in rtl/lib/cgn_ram_1p_asap7.sv and rtl/lib/cgn_ram_1r1w_asap7.sv.
+Every unit is synthesized and laid out on ASAP7 by the stock OpenROAD flow from one configuration (config.mk) and one set of constraints (constraints.sdc). The make variable `UNIT` names the unit, which becomes the top of the whole file list rtl/cgn_top.f as read by the slang front end. A layout run elaborates `Cfg = cgn_pkg::CgnBuildCfg` with `CGN_PNR_BUILD` defined, which is the place-and-route configuration (16 by 16 array, 64 KiB scratchpad). `make synth` leaves `CGN_PNR_BUILD` out, so the same parameter gives the default configuration (64 by 64 array, 1 MiB scratchpad, 16 contexts, two lanes). The defines `SYNTHESIS` and `CGN_ASAP7_MACROS` are always set, so the RAM wrappers map arrays above 4,096 bits onto fakeram and fakeregfile macros. The mapping is given in rtl/lib/cgn_ram_1p_asap7.sv and rtl/lib/cgn_ram_1r1w_asap7.sv.
 
-The flow runs at 400 MHz with the slow corner (WC) for synthesis and both WC and BC for timing. Flow results are placed under build/pnr/<unit>/ and full-size synthesis results under build/syn/<design>/.
+The flow runs at 400 MHz with the slow corner (WC) for synthesis and both WC and BC for timing. Results are placed under $(BUILD)/pnr/<unit>/ for layout runs, $(BUILD)/syn/<design>/ for full-size synthesis and $(BUILD)/gate/ for the gate-level runs.
 
 ## 2 Targets
 
-The top Makefile includes syn.mk, which provides the targets below.
+The top Makefile includes syn.mk and gate.mk, which provide the targets below.
 
 | Target | Variables | Result |
 |---|---|---|
-| `make pnr` | `UNIT` (default cgn_regs), `PNR_STAGE` (default finish) | Flow run of one unit to the given stage, then a summary report |
-| `make synth` | `SYN_UNITS` (default every unit) | Synthesis at the default configuration, then a summary report per design |
+| `make pnr` | `UNIT` (default cgn_regs), `PNR_STAGE` (default finish) | Flow run of one unit to the given stage, then the reports of section 4 |
+| `make synth` | `SYN_UNITS` (default every unit) | Synthesis at the default configuration and the table of section 6 in $(BUILD)/syn/summary.md |
+| `make synth-<unit>` | none | Synthesis and reports of one unit at the default configuration |
+| `make syn-report` | `SYN_RUN_UNIT`, `SYN_RUN_DIR` | Reports of an existing run directory |
 | `make syn-ramcheck` | none | Macro-mapped RAM wrappers checked against flop models |
-| `make syn-report` | `SYN_RUN_UNIT`, `SYN_RUN_DIR` | Summary of the latest stage found in a run directory |
+| `make gate-netlist` | none | Flow synthesis of cgn_top_pnr (place-and-route configuration) |
+| `make gate-smoke` | `JOBS`, `SEED` | The `smoke` top-level test on that netlist in Verilator |
+| `make gate-xcheck` | none | Reset of that netlist from X in Icarus Verilog |
 
-`make synth` takes the units one at a time because the whole of cgn_top at full size (64 by 64 array) does not synthesize within the hour on one machine. `PNR_STAGE` takes any flow target, for example synth, floorplan, place, cts, route or finish. `NUM_CORES` defaults to the number of processors and can be lowered on a shared machine. Every flow run is started under `nice -n 10`.
+`PNR_STAGE` takes any flow target, for example synth, floorplan, place, cts, route or finish. `NUM_CORES` defaults to the number of processors and can be lowered on a shared machine. Every flow run is started under `nice -n 10`, and the targets above run their designs one at a time.
 
 ## 3 Constraints
 
@@ -28,11 +32,11 @@ One clock, `core_clk`, is defined on `clk_i` with a period of 2,500 ps and 25 ps
 | Maximum | 750 ps | 750 ps |
 | Minimum | 50 ps | 0 ps |
 
-Inputs are driven by a BUFx2 cell and outputs are loaded with 2 fF. The constraints hold no timing exceptions.
+The minimum and maximum delays are separate commands applied to `all_inputs -no_clocks` and `all_outputs`, so every port except `clk_i` has both, `rst_ni` included. Inputs are driven by a BUFx2 cell and outputs are loaded with 2 fF. The constraints hold no timing exceptions.
 
-## 4 Summary report
+## 4 Reports
 
-The summary (report.tcl) is written beside the run as <unit>_<stage>.rpt, with the five worst setup paths at WC and hold paths at BC in two more files. It gives the following fields per corner.
+A run is reported stage by stage. report.tcl loads the synthesis, floorplan and routed databases (6_final, or 5_route when the run stopped there) and writes a summary beside the run as <unit>_<stage>.rpt, with the five worst setup paths at WC and hold paths at BC in two more files. Parasitics are estimated from placement from stage 3 on and read from SPEF at 6_final, and clocks are propagated from clock tree synthesis on. Each summary gives the cells, registers, macros and areas, and the following fields per corner.
 
 | Field | Meaning |
 |---|---|
@@ -40,10 +44,45 @@ The summary (report.tcl) is written beside the run as <unit>_<stage>.rpt, with t
 | Setup, data | Worst path to a register, macro input or output, reset excluded |
 | Setup, internal | As above, but starting at a register or macro clock pin |
 | Hold, data | Worst hold path, reset excluded |
-| Setup, failing ends | Number of endpoints with negative setup slack |
+| Setup, failing ends | Number of data endpoints with negative setup slack |
+| Setup, buffered | Setup, data after `repair_design`, before placement only |
 
-Before placement the reset net is unbuffered, so the reset line is pessimistic until clock tree synthesis has buffered it. The report excludes reset paths from the data lines with a false path of its own, which never reaches the constraints. Logic levels count the cells between the launching register (or input) and the endpoint. Cell counts exclude tap and filler cells.
+The reset net and the data nets are unbuffered until placement. The report excludes reset paths from the data lines with a false path of its own, which never reaches the constraints. For the synthesis and floorplan stages it also buffers and resizes its loaded copy with `repair_design`, which has no wires to work with and is never written back, so that logic depth can be told apart from unbuffered fanout. Logic levels count the cells between the launching register (or input) and the endpoint. Cell counts exclude tap and filler cells.
 
-## 5 Macro models
+flow_report.py then reads the flow's own synthesis statistics (synth_stat.txt), every stage summary and, after routing, the router's DRC report (5_route_drc.rpt), and prints one line per stage with cells, flops, macros, area, the DRC count and setup and hold slack at WC and BC. It fails on a missing report, on a missing header, corner or field, and on any line it cannot parse. `make pnr`, `make synth` and `make synth-<unit>` call it, and `make synth` uses its `--table` option for section 6.
+
+## 5 Matrix unit at full size
+
+cgn_mxu at 64 by 64 holds 4,096 processing elements, too many to flatten in one synthesis run on the shared machine. It is synthesized in two designs.
+
+1. The row, cgn_mxu_row (64 processing elements with their weight banks, multipliers and partial-sum adders), is synthesized once as a design of its own and taken to floorplan. The flow's `generate_abstract` step writes a LEF and a Liberty timing model per corner (`write_timing_model`) from the floorplan database.
+2. cgn_mxu is synthesized with cgn_mxu_row as a black box (`SYNTH_BLACKBOXES`). Its 64 row instances are read as macros with the row's LEF and Liberty models (`CGN_BLOCKS`, `CGN_BLOCK_DIR` in config.mk). synth_blocks.tcl runs the stock synthesis script and then strips the RTL parameters from the block instances in the written netlist, because the OpenROAD netlist reader rejects parameters on cell instances.
+
+The row is timed alone under the constraints of section 3, so its partial-sum input carries the 750 ps input budget although in the array it is driven directly by the previous row's registers. The surrounding logic (input skew and output de-skew chains, accumulators, output buffer and RAM macros) is timed with the row's Liberty model, whose setup and clock-to-output arcs also close the paths from one row into the next. The abstract pins have no shapes, because the row's pins are placed only during placement, so the abstract serves timing and cannot floorplan cgn_mxu. The whole array is 64 times the row's cells plus the rest of cgn_mxu.
+
+## 6 Results
+
+`make synth` (NUM_CORES=2) produced the table below from the synthesis stage of each design, at the default configuration and the slow corner. Failing ends count data endpoints with negative setup slack before buffering.
+
+| Unit | Cells | Flops | Macros | Worst setup slack, WC (ps) | Failing ends | Buffered (ps) | Target |
+|------|------:|------:|-------:|---------------------------:|-------------:|--------------:|--------|
+| cgn_regs | 4,238 | 740 | 0 | +645 | 0 | +645 | `make synth-cgn_regs` |
+| cgn_cmd | 28,768 | 5,093 | 0 | +272 | 0 | +272 | `make synth-cgn_cmd` |
+| cgn_mtab | 16,860 | 1,910 | 52 | +427 | 0 | +427 | `make synth-cgn_mtab` |
+| cgn_sig | 71,623 | 11,929 | 0 | +1,148 | 0 | +1,148 | `make synth-cgn_sig` |
+| cgn_dma | 48,778 | 8,755 | 29 | +1,068 | 0 | +1,068 | `make synth-cgn_dma` |
+| cgn_spad | 217,878 | 11,246 | 128 | +1,305 | 0 | +1,305 | `make synth-cgn_spad` |
+| cgn_mxu_row | 42,719 | 4,032 | 0 | +751 | 0 | +751 | `make synth-cgn_mxu_row` |
+| cgn_mxu | 111,306 | 67,607 | 256 | -2,537 | 1811 | +786 | `make synth-cgn_mxu` |
+
+cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole array therefore has 2,845,322 cells and 325,655 flops (64 rows of 42,719 cells and 4,032 flops, plus 111,306 and 67,607). Its negative slack before buffering comes from nets such as the accumulator read tags, each driven by one INVx1 into 129 loads. After `repair_design` the worst path has +786 ps.
+
+cgn_seq, cgn_trace, cgn_beam and cgn_vpu are still being changed and were not synthesized at full size for this table.
+
+## 7 Gate-level runs
+
+GATE_SECTION
+
+## 8 Macro models
 
 rtl/lib/cgn_asap7_macros.sv declares the macros with the pin names of their Liberty views. The flow blackboxes them by name, and the bodies serve simulation with `CGN_ASAP7_MACROS` defined. tb_cgn_ram_asap7.sv compares both wrappers, built from these models, against flop reference models over several array shapes. `make syn-ramcheck` builds and runs it with Verilator.
