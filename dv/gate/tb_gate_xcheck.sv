@@ -49,28 +49,33 @@ module tb_gate_xcheck;
   // ---------------------------------------------------------------------------
   // Control outputs
   // ---------------------------------------------------------------------------
-  task automatic expect_known(input string name, input logic [1:0] value, input string phase);
+  task automatic expect_known(input string name, input logic [1:0] value, input int width,
+                              input string phase);
     num_checks++;
     if ((^value) === 1'bx) begin
       num_unknown++;
-      if (num_unknown <= 40) $display("[%0t] ERROR %s is %b %s", $time, name, value, phase);
+      if (num_unknown <= 40 && width == 1) begin
+        $display("[%0t] ERROR %s is %b %s", $time, name, value[0], phase);
+      end else if (num_unknown <= 40) begin
+        $display("[%0t] ERROR %s is %b %s", $time, name, value, phase);
+      end
     end
   endtask
 
   task automatic check_outputs(input string phase);
-    expect_known("axi aw_valid", {1'b0, axi_req.aw_valid}, phase);
-    expect_known("axi w_valid", {1'b0, axi_req.w_valid}, phase);
-    expect_known("axi b_ready", {1'b0, axi_req.b_ready}, phase);
-    expect_known("axi ar_valid", {1'b0, axi_req.ar_valid}, phase);
-    expect_known("axi r_ready", {1'b0, axi_req.r_ready}, phase);
-    expect_known("reg aw_ready", {1'b0, reg_rsp.aw_ready}, phase);
-    expect_known("reg w_ready", {1'b0, reg_rsp.w_ready}, phase);
-    expect_known("reg b_valid", {1'b0, reg_rsp.b_valid}, phase);
-    expect_known("reg b_resp", reg_rsp.b_resp, phase);
-    expect_known("reg ar_ready", {1'b0, reg_rsp.ar_ready}, phase);
-    expect_known("reg r_valid", {1'b0, reg_rsp.r_valid}, phase);
-    expect_known("reg r_resp", reg_rsp.r.resp, phase);
-    expect_known("irq", {1'b0, irq}, phase);
+    expect_known("axi aw_valid", {1'b0, axi_req.aw_valid}, 1, phase);
+    expect_known("axi w_valid", {1'b0, axi_req.w_valid}, 1, phase);
+    expect_known("axi b_ready", {1'b0, axi_req.b_ready}, 1, phase);
+    expect_known("axi ar_valid", {1'b0, axi_req.ar_valid}, 1, phase);
+    expect_known("axi r_ready", {1'b0, axi_req.r_ready}, 1, phase);
+    expect_known("reg aw_ready", {1'b0, reg_rsp.aw_ready}, 1, phase);
+    expect_known("reg w_ready", {1'b0, reg_rsp.w_ready}, 1, phase);
+    expect_known("reg b_valid", {1'b0, reg_rsp.b_valid}, 1, phase);
+    expect_known("reg b_resp", reg_rsp.b_resp, 2, phase);
+    expect_known("reg ar_ready", {1'b0, reg_rsp.ar_ready}, 1, phase);
+    expect_known("reg r_valid", {1'b0, reg_rsp.r_valid}, 1, phase);
+    expect_known("reg r_resp", reg_rsp.r.resp, 2, phase);
+    expect_known("irq", {1'b0, irq}, 1, phase);
   endtask
 
   // ---------------------------------------------------------------------------
