@@ -65,11 +65,11 @@ set area      0.0
 set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  set inst_area [expr { [$master getWidth] * [$master getHeight] / 1e6 }]
-  set area [expr { $area + $inst_area }]
-  if { [string match {TAPCELL*} [$master getName]] || [string match {FILLER*} [$master getName]] } {
+  if { [$master isFiller] || [$master getType] == "CORE_WELLTAP" } {
     continue
   }
+  set inst_area [expr { [$master getWidth] * [$master getHeight] / 1e6 }]
+  set area [expr { $area + $inst_area }]
   if { [$master isBlock] } {
     incr num_macros
     set macro_area [expr { $macro_area + $inst_area }]

@@ -47,7 +47,7 @@ A run is reported stage by stage. report.tcl loads the synthesis, floorplan and 
 | Setup, failing ends | Number of data endpoints with negative setup slack |
 | Setup, buffered | Setup, data after `repair_design`, before placement only |
 
-The reset net and the data nets are unbuffered until placement. The report excludes reset paths from the data lines with a false path of its own, which never reaches the constraints. For the synthesis and floorplan stages it also buffers and resizes its loaded copy with `repair_design`, which has no wires to work with and is never written back, so that logic depth can be told apart from unbuffered fanout. Logic levels count the cells between the launching register (or input) and the endpoint. Cell counts exclude tap and filler cells.
+The reset net and the data nets are unbuffered until placement. The report excludes reset paths from the data lines with a false path of its own, which never reaches the constraints. For the synthesis and floorplan stages it also buffers and resizes its loaded copy with `repair_design`, which has no wires to work with and is never written back, so that logic depth can be told apart from unbuffered fanout. Logic levels count the cells between the launching register (or input) and the endpoint. Cell counts and areas exclude tap, filler and decap cells.
 
 flow_report.py then reads the flow's own synthesis statistics (synth_stat.txt), every stage summary and, after routing, the router's DRC report (5_route_drc.rpt), and prints one line per stage with cells, flops, macros, area, the DRC count and setup and hold slack at WC and BC. It fails on a missing report, on a missing header, corner or field, and on any line it cannot parse. `make pnr`, `make synth` and `make synth-<unit>` call it, and `make synth` uses its `--table` option for section 6.
 
