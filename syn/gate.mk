@@ -14,6 +14,11 @@ GATE_PKGS     := rtl/pkg/cgn_axi_pkg.sv rtl/pkg/cgn_pkg.sv
 GATE_MACROS   := rtl/lib/cgn_asap7_macros.sv
 GATE_TIME     := /usr/bin/time -f "%e s, peak %M KB"
 
+# Address-space cap (KB) on each simulator build and run, which keeps a large
+# netlist from pushing the shared machine into swapless memory exhaustion
+GATE_MEM_LIMIT ?= 14000000
+GATE_ULIMIT    := ulimit -v $(GATE_MEM_LIMIT) &&
+
 # The survivor array of cgn_beam_search (4,960 bits) is flops by design and
 # sits above the flow's default memory limit, so the netlist run raises it.
 GATE_MEMORY_MAX_BITS ?= 8192
@@ -40,13 +45,13 @@ GATE_VFLAGS := --binary --timing -O1 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style 
 gate-smoke: gate-netlist $(GATE_COMB) dv/gate/cgn_gate_flops.v dv/gate/tb_gate_top.sv
 	@mkdir -p $(GATE_DIR)/smoke
 	@echo "== verilator tb_gate_top"
-	@$(GATE_TIME) -o $(GATE_DIR)/smoke/build_time.txt $(VERILATOR) $(GATE_VFLAGS) \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/smoke/build_time.txt $(VERILATOR) $(GATE_VFLAGS) \
 	  -Idv/model -Idv/tb $(GATE_PKGS) dv/tb/cgn_tb_if.sv dv/tb/cgn_tb_pkg.sv \
 	  $(GATE_COMB) dv/gate/cgn_gate_flops.v $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_top.sv \
 	  $(wildcard dv/model/cgn_*.cpp) -CFLAGS -O1 --top-module tb_gate_top -Mdir $(GATE_DIR)/smoke \
 	  > $(GATE_DIR)/smoke/build.log 2>&1 || { tail -30 $(GATE_DIR)/smoke/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/smoke/build_time.txt)"
-	@$(GATE_TIME) -o $(GATE_DIR)/smoke/run_time.txt $(GATE_DIR)/smoke/Vtb_gate_top $(VRUN) +verilator+seed+$(SEED) \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/smoke/run_time.txt $(GATE_DIR)/smoke/Vtb_gate_top $(VRUN) +verilator+seed+$(SEED) \
 	  +seed=$(SEED) +test=smoke > $(GATE_DIR)/smoke/smoke.log 2>&1 || { tail -20 $(GATE_DIR)/smoke/smoke.log; exit 1; }
 	@echo "run: $$(cat $(GATE_DIR)/smoke/run_time.txt)"
 	@grep -E "^[0-9]+ passed, 0 failed" $(GATE_DIR)/smoke/smoke.log | grep -qv "^0 passed" \
@@ -59,12 +64,12 @@ gate-smoke: gate-netlist $(GATE_COMB) dv/gate/cgn_gate_flops.v dv/gate/tb_gate_t
 gate-xcheck: gate-netlist $(GATE_COMB) $(GATE_SEQ) dv/gate/tb_gate_xcheck.sv
 	@mkdir -p $(GATE_DIR)/xcheck
 	@echo "== iverilog tb_gate_xcheck"
-	@$(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt iverilog -g2012 -DCGN_ASAP7_MACROS -s tb_gate_xcheck \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt iverilog -g2012 -DCGN_ASAP7_MACROS -s tb_gate_xcheck \
 	  -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv $(GATE_COMB) $(GATE_SEQ) \
 	  $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_xcheck.sv \
 	  > $(GATE_DIR)/xcheck/build.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/xcheck/build_time.txt)"
-	@$(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
 	  > $(GATE_DIR)/xcheck/xcheck.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
 	@echo "run: $$(cat $(GATE_DIR)/xcheck/run_time.txt)"
 	@grep -qx PASS $(GATE_DIR)/xcheck/xcheck.log || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
