@@ -58,7 +58,7 @@ cgn_mxu at 64 by 64 holds 4,096 processing elements, too many to flatten in one 
 1. The row, cgn_mxu_row (64 processing elements with their weight banks, multipliers and partial-sum adders), is synthesized once as a design of its own and taken to floorplan. The flow's `generate_abstract` step writes a LEF and a Liberty timing model per corner (`write_timing_model`) from the floorplan database.
 2. cgn_mxu is synthesized with cgn_mxu_row as a black box (`SYNTH_BLACKBOXES`). Its 64 row instances are read as macros with the row's LEF and Liberty models (`CGN_BLOCKS`, `CGN_BLOCK_DIR` in config.mk). synth_blocks.tcl runs the stock synthesis script and then strips the RTL parameters from the block instances in the written netlist, because the OpenROAD netlist reader rejects parameters on cell instances.
 
-The row is timed alone under the constraints of section 3, so its partial-sum input carries the 750 ps input budget although in the array it is driven directly by the previous row's registers. The surrounding logic (input skew and output de-skew chains, accumulators, output buffer and RAM macros) is timed with the row's Liberty model, whose setup and clock-to-output arcs also close the paths from one row into the next. The abstract pins have no shapes, because the row's pins are placed only during placement, so the abstract serves timing and cannot floorplan cgn_mxu. The whole array is 64 times the row's cells plus the rest of cgn_mxu.
+The row is timed alone under the constraints of section 3, so its partial-sum input carries the 750 ps input budget although in the array it is driven directly by the previous row's registers. The surrounding logic (input skew and output de-skew chains, accumulators, output buffer and RAM macros) is timed with the row's Liberty model, whose setup and clock-to-output arcs also close the paths from one row into the next. The abstract pins have no shapes, because the row's pins are placed only during placement, so the abstract serves timing and cannot floorplan cgn_mxu. The cells of the whole unit are 64 times those of the row plus those of the rest.
 
 ## 6 Results
 
@@ -75,13 +75,19 @@ The row is timed alone under the constraints of section 3, so its partial-sum in
 | cgn_mxu_row | 42,719 | 4,032 | 0 | +751 | 0 | +751 | `make synth-cgn_mxu_row` |
 | cgn_mxu | 111,306 | 67,607 | 256 | -2,537 | 1811 | +786 | `make synth-cgn_mxu` |
 
-cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole array therefore has 2,845,322 cells and 325,655 flops (64 rows of 42,719 cells and 4,032 flops, plus 111,306 and 67,607). Its negative slack before buffering comes from nets such as the accumulator read tags, each driven by one INVx1 into 129 loads. After `repair_design` the worst path has +786 ps.
+cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole of cgn_mxu therefore has 2,845,322 cells and 325,655 flops (64 rows of 42,719 cells and 4,032 flops, plus 111,306 and 67,607). Its negative slack before buffering comes from unbuffered nets such as `read_tag`, where one INVx1 drives 129 loads and 640 fF. After `repair_design` the worst path has +786 ps.
 
 cgn_seq, cgn_trace, cgn_beam and cgn_vpu are still being changed and were not synthesized at full size for this table.
 
 ## 7 Gate-level runs
 
-GATE_SECTION
+The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration). That run raises the flow's memory limit (`SYNTH_MEMORY_MAX_BITS`) from 4,096 to 8,192 bits, because the survivor array of cgn_beam_search (4,960 bits) is flops by design. Both targets fail when a tool, the netlist, a cell model or a testbench file is missing, and both run under an address-space cap (`GATE_MEM_LIMIT`, 14 GB by default) to protect the shared machine.
+
+`make gate-smoke` builds tb_gate_top in Verilator. It is tb_top with the netlist in place of the RTL and without the internal monitors, which have no hierarchy to probe, so the scoreboard checks the results in memory as usual. The combinational cells come from the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell. The flip-flops come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models, and the macros come from rtl/lib/cgn_asap7_macros.sv. The test passes when the testbench reports no failure and at least one pass.
+
+`make gate-xcheck` builds tb_gate_xcheck in Icarus Verilog with every PDK model unchanged, UDP flip-flops included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
+
+GATE_FIGURES
 
 ## 8 Macro models
 
