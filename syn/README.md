@@ -87,7 +87,7 @@ The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesi
 
 `make gate-xcheck` builds tb_gate_xcheck in Icarus Verilog with every PDK model unchanged, UDP flip-flops included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
 
-GATE_FIGURES
+The cost was measured on the shared machine with NUM_CORES=2, next to a layout run and other builds. The netlist run of cgn_top_pnr passes the front end and coarse synthesis in about 20 minutes at 4.5 GB of memory. It then hands ABC a single flattened module of 1,343,118 logic nodes (192 MB of BLIF), with the flops already mapped. ABC's mapping had not finished after more than an hour at about 2 GB, so no netlist was produced in the session and neither gate-level target has been run to completion. The targets were checked in parts only: tb_gate_top passes Verilator lint against the RTL of cgn_top_pnr, and tb_gate_xcheck was run in Icarus against a stand-in with the same ports, where it passed with known outputs and failed with an unknown interrupt.
 
 ## 8 Macro models
 
