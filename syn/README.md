@@ -81,13 +81,22 @@ cgn_seq, cgn_trace, cgn_beam and cgn_vpu are still being changed and were not sy
 
 ## 7 Gate-level runs
 
-The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration). That run raises the flow's memory limit (`SYNTH_MEMORY_MAX_BITS`) from 4,096 to 8,192 bits, because the survivor array of cgn_beam_search (4,960 bits) is flops by design. Both targets fail when a tool, the netlist, a cell model or a testbench file is missing, and both run under an address-space cap (`GATE_MEM_LIMIT`, 14 GB by default) to protect the shared machine.
+The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration). That run raises the flow's memory limit (`SYNTH_MEMORY_MAX_BITS`) from 4,096 to 8,192 bits, because the survivor array of cgn_beam_search (4,960 bits) is flops by design. Both targets fail when a tool, the netlist, a cell model or a testbench file is missing, and both run under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) to protect the shared machine.
 
 `make gate-smoke` builds tb_gate_top in Verilator. It is tb_top with the netlist in place of the RTL and without the internal monitors, which have no hierarchy to probe, so the scoreboard checks the results in memory as usual. The combinational cells come from the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell. The flip-flops come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models, and the macros come from rtl/lib/cgn_asap7_macros.sv. The test passes when the testbench reports no failure and at least one pass.
 
 `make gate-xcheck` builds tb_gate_xcheck in Icarus Verilog with every PDK model unchanged, UDP flip-flops included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
 
-The cost was measured on the shared machine with NUM_CORES=2, next to a layout run and other builds. The netlist run of cgn_top_pnr passes the front end and coarse synthesis in about 20 minutes at 4.5 GB of memory. It then hands ABC a single flattened module of 1,343,118 logic nodes (192 MB of BLIF), with the flops already mapped. ABC's mapping had not finished after more than an hour at about 2 GB, so no netlist was produced in the session and neither gate-level target has been run to completion. The targets were checked in parts only: tb_gate_top passes Verilator lint against the RTL of cgn_top_pnr, and tb_gate_xcheck was run in Icarus against a stand-in with the same ports, where it passed with known outputs and failed with an unknown interrupt.
+The cost was measured on the shared machine with NUM_CORES=2, next to a layout run and other builds. The table below gives the figures.
+
+| Step | Result | Time | Peak memory |
+|---|---|---|---|
+| `make gate-netlist` | 1,389,427 cells, 215 MB netlist | 92.7 min (ABC 70 min) | 5.1 GB |
+| `make gate-xcheck`, iverilog | 1.26 GB vvp image | 183 s | 14.4 GB |
+| `make gate-xcheck`, vvp | 845 checks, 0 unknown, PASS | 82 s | 5.2 GB |
+| `make gate-smoke`, Verilator | Build not finished in the session | over 2 min | over 9 GB |
+
+Synthesis passes the front end and coarse synthesis in about 20 minutes and then hands ABC a single flattened module of 1,343,118 logic nodes. A first gate-xcheck run under a 10 GB cap ran out of memory in iverilog, so the default cap is 18 GB.
 
 ## 8 Macro models
 
