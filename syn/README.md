@@ -94,9 +94,9 @@ The cost was measured on the shared machine with NUM_CORES=2, next to a layout r
 | `make gate-netlist` | 1,389,427 cells, 215 MB netlist | 92.7 min (ABC 70 min) | 5.1 GB |
 | `make gate-xcheck`, iverilog | 1.26 GB vvp image | 183 s | 14.4 GB |
 | `make gate-xcheck`, vvp | 845 checks, 0 unknown, PASS | 82 s | 5.2 GB |
-| `make gate-smoke`, Verilator | Build not finished in the session | over 2 min | over 9 GB |
+| `make gate-smoke`, Verilator | Stopped in the front end, no C++ written | 498 s | 13.2 GB |
 
-Synthesis passes the front end and coarse synthesis in about 20 minutes and then hands ABC a single flattened module of 1,343,118 logic nodes. A first gate-xcheck run under a 10 GB cap ran out of memory in iverilog, so the default cap is 18 GB.
+Synthesis passes the front end and coarse synthesis in about 20 minutes and then hands ABC a single flattened module of 1,343,118 logic nodes. A first gate-xcheck run under a 10 GB cap ran out of memory in iverilog, so the default cap is 18 GB. The Verilator build of gate-smoke held 13.2 GB for most of its run and had written no C++ after 8 minutes, when it was stopped at the end of the session, so the smoke test has not been run on the netlist. Its C++ compile would come on top of that.
 
 ## 8 Macro models
 
