@@ -10,6 +10,17 @@ set out_file $::env(CGN_REPORT)
 
 load_design $stage.odb $stage.sdc
 
+# Parasitics and clocks as far as the stage has them
+set stage_number [string index $stage 0]
+if { $stage == "6_final" && [file exists $::env(RESULTS_DIR)/6_final.spef] } {
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+} elseif { $stage_number >= 3 } {
+  estimate_parasitics -placement
+}
+if { $stage_number >= 4 } {
+  set_propagated_clock [all_clocks]
+}
+
 # -----------------------------------------------------------------------------
 # Path helpers
 # -----------------------------------------------------------------------------
@@ -54,11 +65,11 @@ set area      0.0
 set macro_area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  set inst_area [expr { [$master getWidth] * [$master getHeight] / 1e6 }]
-  set area [expr { $area + $inst_area }]
-  if { [string match {TAPCELL*} [$master getName]] || [string match {FILLER*} [$master getName]] } {
+  if { [$master isFiller] || [$master getType] == "CORE_WELLTAP" } {
     continue
   }
+  set inst_area [expr { [$master getWidth] * [$master getHeight] / 1e6 }]
+  set area [expr { $area + $inst_area }]
   if { [$master isBlock] } {
     incr num_macros
     set macro_area [expr { $macro_area + $inst_area }]
@@ -122,6 +133,24 @@ foreach name $::env(CORNERS) {
     [llength [find_timing_paths -path_delay max -corner $name -to $data_ends -slack_max 0 \
       -endpoint_path_count 1 -group_path_count 100000]]]
 }
+
+# Full worst paths beside the summary
+report_checks -path_delay max -corner WC -to $data_ends -group_path_count 5 -fields {fanout cap slew} \
+  > [file rootname $out_file]_setup_wc.txt
+report_checks -path_delay min -corner BC -to $data_ends -group_path_count 5 \
+  > [file rootname $out_file]_hold_bc.txt
+
+# Before placement the data nets are unbuffered too. The loaded copy is
+# buffered and resized without wires, never written back, so that logic depth
+# can be told apart from fanout.
+if { $stage_number < 3 } {
+  repair_design
+  foreach name $::env(CORNERS) {
+    dict lappend lines $name [describe_path "  Setup, buffered" \
+      [find_timing_paths -path_delay max -corner $name -to $data_ends -group_path_count 1]]
+  }
+}
+
 dict for {name corner_lines} $lines {
   puts $fh ""
   puts $fh "Corner $name"
@@ -130,11 +159,5 @@ dict for {name corner_lines} $lines {
   }
 }
 close $fh
-
-# Full worst paths beside the summary
-report_checks -path_delay max -corner WC -to $data_ends -group_path_count 5 -fields {fanout cap slew} \
-  > [file rootname $out_file]_setup_wc.txt
-report_checks -path_delay min -corner BC -to $data_ends -group_path_count 5 \
-  > [file rootname $out_file]_hold_bc.txt
 
 puts [exec cat $out_file]
