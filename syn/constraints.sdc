@@ -20,8 +20,14 @@ set_clock_uncertainty 25.0 [get_clocks core_clk]
 # A unit port meets another unit inside the same cycle, so each side gets 30
 # percent of the period and the wires between them the rest
 set in_max_delay  [expr {0.30 * $clk_period}]
-set in_min_delay  50.0
 set out_max_delay [expr {0.30 * $clk_period}]
+
+# A unit input is launched by a register of a neighbouring unit on the same
+# clock tree, so its earliest arrival includes that register's clock insertion
+# delay (about 150 ps at WC after clock tree synthesis) and its clock-to-output
+# delay. A 50 ps budget made hold repair run out of buffers on cgn_mtab
+# and cgn_cmd.
+set in_min_delay  150.0
 set out_min_delay 0.0
 
 set data_inputs [all_inputs -no_clocks]

@@ -19,9 +19,7 @@ GATE_TIME     := /usr/bin/time -f "%e s, peak %M KB"
 GATE_MEM_LIMIT ?= 18000000
 GATE_ULIMIT    := ulimit -v $(GATE_MEM_LIMIT) &&
 
-# The survivor array of cgn_beam_search (4,960 bits) is flops by design and
-# sits above the flow's default memory limit, so the netlist run raises it.
-GATE_MEMORY_MAX_BITS ?= 8192
+GATE_MEMORY_MAX_BITS ?= 4096
 
 # -----------------------------------------------------------------------------
 # Netlist from the flow's synthesis, place-and-route configuration

@@ -30,9 +30,9 @@ One clock, `core_clk`, is defined on `clk_i` with a period of 2,500 ps and 25 ps
 | Delay | Inputs | Outputs |
 |---|---|---|
 | Maximum | 750 ps | 750 ps |
-| Minimum | 50 ps | 0 ps |
+| Minimum | 150 ps | 0 ps |
 
-The minimum and maximum delays are separate commands applied to `all_inputs -no_clocks` and `all_outputs`, so every port except `clk_i` has both, `rst_ni` included. Inputs are driven by a BUFx2 cell and outputs are loaded with 2 fF. The constraints hold no timing exceptions.
+The minimum input delay stands for a register of a neighbouring unit on the same clock tree, whose clock insertion delay (about 150 ps at WC after clock tree synthesis) and clock-to-output delay come before its data. With 50 ps, clock tree synthesis of cgn_mtab and cgn_cmd stopped at the hold-buffer limit. The minimum and maximum delays are separate commands applied to `all_inputs -no_clocks` and `all_outputs`, so every port except `clk_i` has both, `rst_ni` included. Inputs are driven by a BUFx2 cell and outputs are loaded with 2 fF. The constraints hold no timing exceptions.
 
 ## 4 Reports
 
@@ -81,7 +81,7 @@ cgn_seq, cgn_trace, cgn_beam and cgn_vpu are still being changed and were not sy
 
 ## 7 Gate-level runs
 
-The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration). That run raises the flow's memory limit (`SYNTH_MEMORY_MAX_BITS`) from 4,096 to 8,192 bits, because the survivor array of cgn_beam_search (4,960 bits) is flops by design. Both targets fail when a tool, the netlist, a cell model or a testbench file is missing, and both run under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) to protect the shared machine.
+The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration). The netlist measured below was made with the flow's memory limit (`SYNTH_MEMORY_MAX_BITS`) raised to 8,192 bits, because the survivor array of cgn_beam_search was then read as a 4,960-bit memory. The survivors are now separate registers, so the target keeps the flow's limit of 4,096 bits, and it has not been run since. Both targets fail when a tool, the netlist, a cell model or a testbench file is missing, and both run under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) to protect the shared machine.
 
 `make gate-smoke` builds tb_gate_top in Verilator. It is tb_top with the netlist in place of the RTL and without the internal monitors, which have no hierarchy to probe, so the scoreboard checks the results in memory as usual. The combinational cells come from the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell. The flip-flops come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models, and the macros come from rtl/lib/cgn_asap7_macros.sv. The test passes when the testbench reports no failure and at least one pass.
 
