@@ -195,6 +195,10 @@ int32_t log_add(int32_t a, int32_t b);
 int32_t log_add_entry(unsigned index);  // 0 to 256, 0 past the table
 void log_softmax_q(const int16_t logit[kNumClasses], int32_t logp[kNumClasses]);
 
+// Q5.16 log-add of the search
+int32_t score_log_add(int32_t a, int32_t b);
+int32_t score_log_add_entry(unsigned index);  // 0 to 384, 0 past the table
+
 // -----------------------------------------------------------------------------
 // Prediction of one chunk
 // -----------------------------------------------------------------------------

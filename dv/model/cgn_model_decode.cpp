@@ -21,7 +21,18 @@ constexpr unsigned kMaxBeam = 32;
 constexpr unsigned kTableEntries = 257;
 constexpr uint32_t kLogAddSpan = 65536;
 
+// Search state in Q5.16
+constexpr int32_t kScoreZero = -2097152;
+constexpr int32_t kScoreMax = 2097151;
+constexpr unsigned kScoreTableEntries = 385;
+constexpr uint32_t kScoreLogAddSpan = 786432;
+constexpr int kScoreShift = 3;
+
 int32_t sat(int64_t v) { return int32_t(std::min<int64_t>(kLogMax, std::max<int64_t>(kLogZero, v))); }
+
+int32_t sat_score(int64_t v) {
+  return int32_t(std::min<int64_t>(kScoreMax, std::max<int64_t>(kScoreZero, v)));
+}
 
 // Entry 256 closes the last interval and is 0 by rule, not by the formula
 const int32_t* logadd_table() {
@@ -37,9 +48,24 @@ const int32_t* logadd_table() {
   return table;
 }
 
+// Entry 384 closes the last interval and is 0 by rule
+const int32_t* score_logadd_table() {
+  static int32_t table[kScoreTableEntries];
+  static bool ready = false;
+  if (!ready) {
+    for (unsigned j = 0; j + 1 < kScoreTableEntries; ++j) {
+      table[j] = int32_t(std::floor(65536.0 * std::log1p(std::exp(-double(j) / 32.0)) + 0.5));
+    }
+    table[kScoreTableEntries - 1] = 0;
+    ready = true;
+  }
+  return table;
+}
+
+// Q5.16 score plus Q5.13 log-probability
 int32_t add(int32_t a, int32_t y) {
-  if (a == kLogZero || y == kLogZero) return kLogZero;
-  return sat(int64_t(a) + y);
+  if (a == kScoreZero || y == kLogZero) return kScoreZero;
+  return sat_score(int64_t(a) + (int64_t(y) << kScoreShift));
 }
 
 int32_t logadd(int32_t a, int32_t b) {
@@ -53,6 +79,19 @@ int32_t logadd(int32_t a, int32_t b) {
   int32_t r = int32_t(d & 255u);
   int32_t step = ((table[i] - table[i + 1]) * r + 128) >> 8;
   return sat(int64_t(hi) + table[i] - step);
+}
+
+int32_t score_logadd(int32_t a, int32_t b) {
+  int32_t hi = std::max(a, b);
+  int32_t lo = std::min(a, b);
+  if (lo == kScoreZero) return hi;
+  uint32_t d = uint32_t(hi - lo);
+  if (d >= kScoreLogAddSpan) return hi;
+  const int32_t* table = score_logadd_table();
+  uint32_t i = d >> 11;
+  int32_t r = int32_t(d & 2047u);
+  int32_t step = ((table[i] - table[i + 1]) * r + 1024) >> 11;
+  return sat_score(int64_t(hi) + table[i] - step);
 }
 
 uint64_t hash_mask() { return (1ull << hash_width) - 1; }
@@ -73,9 +112,9 @@ struct Beam {
   uint64_t hash = 0;
   uint64_t parent_hash = 0;
   unsigned last = 0;
-  int32_t pb = kLogZero;
-  int32_t pnb = kLogZero;
-  int32_t score = kLogZero;
+  int32_t pb = kScoreZero;
+  int32_t pnb = kScoreZero;
+  int32_t score = kScoreZero;
   unsigned parent = 0;
   unsigned cls = 0;
 };
@@ -96,9 +135,9 @@ bool queue_offer(std::vector<Beam>& queue, const Beam& x, unsigned width) {
     Beam old = queue[e];
     queue.erase(queue.begin() + long(e));
     Beam merged = old.score >= x.score ? old : x;
-    merged.pb = logadd(old.pb, x.pb);
-    merged.pnb = logadd(old.pnb, x.pnb);
-    merged.score = logadd(merged.pb, merged.pnb);
+    merged.pb = score_logadd(old.pb, x.pb);
+    merged.pnb = score_logadd(old.pnb, x.pnb);
+    merged.score = score_logadd(merged.pb, merged.pnb);
     queue_insert(queue, merged, width);
     return true;
   }
@@ -113,6 +152,12 @@ void set_hash_width(unsigned width) { hash_width = std::max(8u, std::min(48u, wi
 int32_t log_add(int32_t a, int32_t b) { return logadd(a, b); }
 
 int32_t log_add_entry(unsigned index) { return index < kTableEntries ? logadd_table()[index] : 0; }
+
+int32_t score_log_add(int32_t a, int32_t b) { return score_logadd(a, b); }
+
+int32_t score_log_add_entry(unsigned index) {
+  return index < kScoreTableEntries ? score_logadd_table()[index] : 0;
+}
 
 void log_softmax_q(const int16_t logit[kNumClasses], int32_t logp[kNumClasses]) {
   int32_t wide[kNumClasses];
@@ -138,7 +183,7 @@ Decode decode_chunk(const std::vector<int16_t>& logits, unsigned frames, unsigne
   beams[0].parent_hash = 0;
   beams[0].last = 0;
   beams[0].pb = 0;
-  beams[0].pnb = kLogZero;
+  beams[0].pnb = kScoreZero;
   beams[0].score = 0;
 
   for (unsigned f = 0; f < frames; ++f) {
@@ -173,13 +218,13 @@ Decode decode_chunk(const std::vector<int16_t>& logits, unsigned frames, unsigne
           x.last = parent.last;
           x.cls = 0;
           x.pb = add(parent.score, y[0]);
-          x.pnb = parent.last != 0 ? add(parent.pnb, y[parent.last]) : kLogZero;
+          x.pnb = parent.last != 0 ? add(parent.pnb, y[parent.last]) : kScoreZero;
           if (fold_from[p] >= 0) {
             const Beam& source = beams[size_t(fold_from[p])];
             unsigned c = parent.last;
             int32_t e = c == source.last ? add(source.pb, y[c]) : add(source.score, y[c]);
-            int32_t s = logadd(x.pb, x.pnb);
-            x.pnb = logadd(x.pnb, e);
+            int32_t s = score_logadd(x.pb, x.pnb);
+            x.pnb = score_logadd(x.pnb, e);
             if (s < e) {
               x.parent = unsigned(fold_from[p]);
               x.cls = c;
@@ -190,18 +235,20 @@ Decode decode_chunk(const std::vector<int16_t>& logits, unsigned frames, unsigne
           x.parent_hash = parent.hash;
           x.last = slot;
           x.cls = slot;
-          x.pb = kLogZero;
+          x.pb = kScoreZero;
           x.pnb = slot == parent.last ? add(parent.pb, y[slot]) : add(parent.score, y[slot]);
         }
-        x.score = logadd(x.pb, x.pnb);
-        if (x.score == kLogZero) continue;
+        x.score = score_logadd(x.pb, x.pnb);
+        if (x.score == kScoreZero) continue;
         if (queue_offer(queue, x, width)) ++decode.merges[f];
       }
     }
 
     // Survivors, renormalized to the best entry
     int32_t best = queue.empty() ? 0 : queue[0].score;
-    auto renorm = [best](int32_t v) { return v == kLogZero ? kLogZero : sat(int64_t(v) - best); };
+    auto renorm = [best](int32_t v) {
+      return v == kScoreZero ? kScoreZero : sat_score(int64_t(v) - best);
+    };
     for (size_t i = 0; i < queue.size(); ++i) {
       queue[i].pb = renorm(queue[i].pb);
       queue[i].pnb = renorm(queue[i].pnb);

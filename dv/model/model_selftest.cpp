@@ -274,6 +274,16 @@ void test_decoder() {
   expect_eq(log_add(1000, 1000 - 65535), 1000, "log-add at the last interpolated step");
   expect_eq(log_add(0, -65536), 0, "log-add past the table");
   expect_eq(log_add(262143, 262000), 262143, "log-add saturates");
+  const int32_t score_zero = -2097152;
+  expect_eq(score_log_add_entry(0), 45426, "score log-add table entry 0");
+  expect_eq(score_log_add_entry(1), 44410, "score log-add table entry 1");
+  expect_eq(score_log_add_entry(384), 0, "score log-add table entry 384");
+  expect_eq(score_log_add(score_zero, 100), 100, "score log-add with log zero");
+  expect_eq(score_log_add(0, 0), 45426, "score log-add of equal values");
+  expect_eq(score_log_add(0, -3072), 43910, "score log-add interpolated between entries 1 and 2");
+  expect_eq(score_log_add(1000, 1000 - 786431), 1000, "score log-add at the last interpolated step");
+  expect_eq(score_log_add(0, -786432), 0, "score log-add past the table");
+  expect_eq(score_log_add(2097151, 2097000), 2097151, "score log-add saturates");
 
   // Widened logits: five equal classes, one class at log zero, every class at log zero
   int32_t y[kNumClasses];

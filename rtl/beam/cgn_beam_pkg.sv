@@ -8,9 +8,11 @@ package cgn_beam_pkg;
   // ---------------------------------------------------------------------------
   // Widths and constants
   // ---------------------------------------------------------------------------
-  // Q5.13 inside the lane, widened from the Q5.10 logits
+  // Q5.13 log-probabilities, widened from the Q5.10 logits, and Q5.16 search state
   localparam int unsigned LogpWidth = cgn_pkg::LogProbWidth;
   localparam int unsigned LogitShift = 3;
+  localparam int unsigned ScoreWidth = 22;
+  localparam int unsigned ScoreShift = 3;
   localparam int unsigned HashMaxWidth = 48;
   localparam int unsigned RankWidth = 5;
   localparam int unsigned ClassWidth = 3;
@@ -18,13 +20,17 @@ package cgn_beam_pkg;
   localparam int unsigned BpEntryWidth = 8;
 
   typedef logic signed [LogpWidth-1:0] logp_t;
+  typedef logic signed [ScoreWidth-1:0] score_t;
   typedef logic [HashMaxWidth-1:0] hash_t;
   typedef logic [RankWidth-1:0] rank_t;
   typedef logic [ClassWidth-1:0] class_t;
 
   localparam logp_t LogZero = logp_t'(-262144);
-  localparam logp_t LogOne = logp_t'(0);
   localparam logp_t LogMax = logp_t'(262143);
+
+  localparam score_t ScoreZero = score_t'(-2097152);
+  localparam score_t ScoreOne = score_t'(0);
+  localparam score_t ScoreMax = score_t'(2097151);
 
   // Feedback of the primitive x^48 + x^47 + x^21 + x^20 + 1. The start value is not all
   // ones, because from all ones a prefix with a leading T collides with the same prefix
@@ -39,9 +45,9 @@ package cgn_beam_pkg;
     hash_t  hash;
     hash_t  parent_hash;
     class_t last;
-    logp_t  pb;
-    logp_t  pnb;
-    logp_t  score;
+    score_t pb;
+    score_t pnb;
+    score_t score;
     rank_t  parent;
     class_t emit;
   } cgn_beam_entry_t;
@@ -64,18 +70,33 @@ package cgn_beam_pkg;
     return value[LogpWidth-1:0];
   endfunction
 
-  function automatic logp_t add_logp(logp_t value, logp_t logprob);
-    if (value == LogZero || logprob == LogZero) begin
-      return LogZero;
+  typedef logic signed [ScoreWidth+1:0] score_wide_t;
+
+  localparam score_wide_t ScoreWideMin = score_wide_t'(-2097152);
+  localparam score_wide_t ScoreWideMax = score_wide_t'(2097151);
+
+  function automatic score_t sat_score(score_wide_t value);
+    if (value < ScoreWideMin) begin
+      return ScoreZero;
     end
-    return sat_logp(logp_wide_t'(value) + logp_wide_t'(logprob));
+    if (value > ScoreWideMax) begin
+      return ScoreMax;
+    end
+    return value[ScoreWidth-1:0];
   endfunction
 
-  function automatic logp_t renorm_logp(logp_t value, logp_t best);
-    if (value == LogZero) begin
-      return LogZero;
+  function automatic score_t add_score(score_t value, logp_t logprob);
+    if (value == ScoreZero || logprob == LogZero) begin
+      return ScoreZero;
     end
-    return sat_logp(logp_wide_t'(value) - logp_wide_t'(best));
+    return sat_score(score_wide_t'(value) + (score_wide_t'(logprob) <<< ScoreShift));
+  endfunction
+
+  function automatic score_t renorm_score(score_t value, score_t best);
+    if (value == ScoreZero) begin
+      return ScoreZero;
+    end
+    return sat_score(score_wide_t'(value) - score_wide_t'(best));
   endfunction
 
   // Two CRC steps over the bits of class - 1, high bit first

@@ -49,9 +49,9 @@ module cgn_beam_queue
   cgn_beam_entry_t                 merge_old_q;
   cgn_beam_entry_t                 merge_new_q;
   logic                            keep_old_q;
-  logp_t                           merge_pb;
-  logp_t                           merge_pnb;
-  logp_t                           merge_score;
+  score_t                          merge_pb;
+  score_t                          merge_pnb;
+  score_t                          merge_score;
   logic                            reinsert;
   cgn_beam_entry_t                 merged;
 
@@ -67,7 +67,7 @@ module cgn_beam_queue
   // Hash compare
   // ---------------------------------------------------------------------------
   assign cand_ready_o = (merge_step_q == '0);
-  assign offer        = cand_valid_i && cand_ready_o && (cand_i.score != LogZero);
+  assign offer        = cand_valid_i && cand_ready_o && (cand_i.score != ScoreZero);
 
   always_comb begin
     logic seen;

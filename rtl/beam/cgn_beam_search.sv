@@ -60,7 +60,7 @@ module cgn_beam_search
   count_t                            count_q;
   logic            [      Depth-1:0] match_q        [Depth];
 
-  logp_t                             fold_base_q    [Depth];
+  score_t                            fold_base_q    [Depth];
   rank_t                             fold_parent_q  [Depth];
   logic            [      Depth-1:0] fold_ok_q;
   logic            [ NumClasses-1:0] fold_drop_q    [Depth];
@@ -81,37 +81,37 @@ module cgn_beam_search
 
   logic                              b_valid;
   cgn_beam_entry_t                   b_entry;
-  logp_t                             b_fold;
+  score_t                            b_fold;
   rank_t                             b_alt_parent;
   class_t                            b_alt_emit;
 
   logic                              b_valid_q;
   cgn_beam_entry_t                   b_entry_q;
-  logp_t                             b_fold_q;
+  score_t                            b_fold_q;
   rank_t                             b_alt_parent_q;
   class_t                            b_alt_emit_q;
 
   logic                              c_valid_q;
   cgn_beam_entry_t                   c_entry_q;
-  logp_t                             c_fold_q;
+  score_t                            c_fold_q;
   rank_t                             c_alt_parent_q;
   class_t                            c_alt_emit_q;
 
   logic                              d_valid_q;
   cgn_beam_entry_t                   d_entry_q;
-  logp_t                             d_fold_q;
+  score_t                            d_fold_q;
   rank_t                             d_alt_parent_q;
   class_t                            d_alt_emit_q;
 
-  logp_t                             folded_pnb;
-  logp_t                             same_score;
+  score_t                            folded_pnb;
+  score_t                            same_score;
   cgn_beam_entry_t                   d_entry;
 
   logic                              e_valid_q;
   cgn_beam_entry_t                   e_entry_q;
   logic                              f_valid_q;
   cgn_beam_entry_t                   f_entry_q;
-  logp_t                             score;
+  score_t                            score;
 
   logic                              bp_we_q;
   logic            [ FrameWidth-2:0] bp_frame_q;
@@ -237,18 +237,18 @@ module cgn_beam_search
               hash: hash_empty(HashWidth),
               parent_hash: '0,
               last: '0,
-              pb: LogOne,
-              pnb: LogZero,
-              score: LogOne,
+              pb: ScoreOne,
+              pnb: ScoreZero,
+              score: ScoreOne,
               parent: '0,
               emit: '0
           };
         end
       end else if (form) begin
         entry_q       <= entry_i[q];
-        entry_q.pb    <= renorm_logp(entry_i[q].pb, entry_i[0].score);
-        entry_q.pnb   <= renorm_logp(entry_i[q].pnb, entry_i[0].score);
-        entry_q.score <= renorm_logp(entry_i[q].score, entry_i[0].score);
+        entry_q.pb    <= renorm_score(entry_i[q].pb, entry_i[0].score);
+        entry_q.pnb   <= renorm_score(entry_i[q].pnb, entry_i[0].score);
+        entry_q.score <= renorm_score(entry_i[q].score, entry_i[0].score);
       end
     end
 
@@ -258,9 +258,9 @@ module cgn_beam_search
   // Fold sources, stable from the second cycle of a frame on
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < Depth; q++) begin
-      logp_t                  base;
-      rank_t                  parent;
-      logic  [NumClasses-1:0] drop;
+      score_t                  base;
+      rank_t                   parent;
+      logic   [NumClasses-1:0] drop;
       base   = '0;
       parent = '0;
       drop   = '0;
@@ -332,25 +332,25 @@ module cgn_beam_search
   always_comb begin
     b_entry        = a_surv_q;
     b_entry.parent = a_rank_q;
-    b_fold         = LogZero;
+    b_fold         = ScoreZero;
     b_alt_parent   = fold_parent_q[a_rank_q];
     b_alt_emit     = a_surv_q.last;
     b_valid        = a_valid_q;
     if (a_slot_q == '0) begin
-      b_entry.pb = add_logp(a_surv_q.score, class_logp(y_q, '0));
-      b_entry.pnb = (a_surv_q.last != '0) ? add_logp(a_surv_q.pnb, class_logp(y_q, a_surv_q.last)) :
-          LogZero;
+      b_entry.pb = add_score(a_surv_q.score, class_logp(y_q, '0));
+      b_entry.pnb = (a_surv_q.last != '0) ?
+          add_score(a_surv_q.pnb, class_logp(y_q, a_surv_q.last)) : ScoreZero;
       b_entry.emit = '0;
       if (fold_ok_q[a_rank_q]) begin
-        b_fold = add_logp(fold_base_q[a_rank_q], class_logp(y_q, a_surv_q.last));
+        b_fold = add_score(fold_base_q[a_rank_q], class_logp(y_q, a_surv_q.last));
       end
     end else begin
       b_entry.hash = hash_extend(a_surv_q.hash, a_slot_q, HashWidth);
       b_entry.parent_hash = a_surv_q.hash;
       b_entry.last = a_slot_q;
-      b_entry.pb = LogZero;
-      b_entry.pnb = add_logp((a_slot_q == a_surv_q.last) ? a_surv_q.pb : a_surv_q.score,
-                             class_logp(y_q, a_slot_q));
+      b_entry.pb = ScoreZero;
+      b_entry.pnb = add_score((a_slot_q == a_surv_q.last) ? a_surv_q.pb : a_surv_q.score,
+                              class_logp(y_q, a_slot_q));
       b_entry.emit = a_slot_q;
       if (fold_drop_q[a_rank_q][a_slot_q]) begin
         b_valid = 1'b0;

@@ -15,6 +15,8 @@ namespace {
 
 constexpr int kLogZero = -262144;
 constexpr int kLogMax = 262143;
+constexpr int kScoreZero = -2097152;
+constexpr int kScoreMax = 2097151;
 constexpr int kClasses = 5;
 constexpr int kMaxFrames = 1024;
 constexpr uint64_t kPoly = 0x800000300001ull;
@@ -24,9 +26,9 @@ struct Entry {
   uint64_t hash = 0;
   uint64_t parent_hash = 0;
   int last = 0;
-  int pb = kLogZero;
-  int pnb = kLogZero;
-  int score = kLogZero;
+  int pb = kScoreZero;
+  int pnb = kScoreZero;
+  int score = kScoreZero;
   int parent = 0;
   int emit = 0;
 };
@@ -40,6 +42,7 @@ struct Frame {
 };
 
 int table[257];
+int score_table[385];
 bool table_ready = false;
 int logits[kMaxFrames][kClasses];
 std::vector<Frame> result;
@@ -49,12 +52,23 @@ void build_table() {
     table[j] = static_cast<int>(std::floor(8192.0 * std::log1p(std::exp(-j / 32.0)) + 0.5));
   }
   table[256] = 0;
+  for (int j = 0; j < 384; j++) {
+    score_table[j] = static_cast<int>(std::floor(65536.0 * std::log1p(std::exp(-j / 32.0)) + 0.5));
+  }
+  score_table[384] = 0;
   table_ready = true;
 }
 
 int sat(long v) { return v < kLogZero ? kLogZero : (v > kLogMax ? kLogMax : static_cast<int>(v)); }
 
-int add(int a, int y) { return (a == kLogZero || y == kLogZero) ? kLogZero : sat(long(a) + y); }
+int sat_score(long v) {
+  return v < kScoreZero ? kScoreZero : (v > kScoreMax ? kScoreMax : static_cast<int>(v));
+}
+
+// Q5.16 score plus Q5.13 log-probability
+int add(int a, int y) {
+  return (a == kScoreZero || y == kLogZero) ? kScoreZero : sat_score(long(a) + 8 * long(y));
+}
 
 int logadd(int a, int b) {
   int hi = std::max(a, b);
@@ -68,7 +82,19 @@ int logadd(int a, int b) {
   return sat(long(hi) + table[i] - correction);
 }
 
-int renorm(int v, int best) { return v == kLogZero ? kLogZero : sat(long(v) - best); }
+int score_logadd(int a, int b) {
+  int hi = std::max(a, b);
+  int lo = std::min(a, b);
+  if (lo == kScoreZero) return hi;
+  long d = long(hi) - lo;
+  if (d >= 786432) return hi;
+  int i = static_cast<int>(d >> 11);
+  long r = d & 2047;
+  long correction = ((score_table[i] - score_table[i + 1]) * r + 1024) >> 11;
+  return sat_score(long(hi) + score_table[i] - correction);
+}
+
+int renorm(int v, int best) { return v == kScoreZero ? kScoreZero : sat_score(long(v) - best); }
 
 uint64_t mask_of(int width) { return (width >= 64) ? ~0ull : ((1ull << width) - 1); }
 
@@ -97,16 +123,16 @@ struct Queue {
   }
 
   void offer(const Entry& x) {
-    if (x.score == kLogZero) return;
+    if (x.score == kScoreZero) return;
     for (size_t j = 0; j < items.size(); j++) {
       if (items[j].hash != x.hash) continue;
       Entry e = items[j];
       items.erase(items.begin() + j);
       Entry m = (e.score >= x.score) ? e : x;
       m.hash = e.hash;
-      m.pb = logadd(e.pb, x.pb);
-      m.pnb = logadd(e.pnb, x.pnb);
-      m.score = logadd(m.pb, m.pnb);
+      m.pb = score_logadd(e.pb, x.pb);
+      m.pnb = score_logadd(e.pnb, x.pnb);
+      m.score = score_logadd(m.pb, m.pnb);
       merges++;
       insert(m);
       return;
@@ -133,7 +159,7 @@ int beam_ref_run(int width, int hash_width, int frames) {
   std::vector<Entry> surv(1);
   surv[0].hash = kHashInit & mask_of(hash_width);
   surv[0].pb = 0;
-  surv[0].pnb = kLogZero;
+  surv[0].pnb = kScoreZero;
   surv[0].score = 0;
   int total_merges = 0;
 
@@ -180,20 +206,20 @@ int beam_ref_run(int width, int hash_width, int frames) {
       same.parent = r;
       same.emit = 0;
       same.pb = add(p.score, y[0]);
-      same.pnb = p.last ? add(p.pnb, y[p.last]) : kLogZero;
+      same.pnb = p.last ? add(p.pnb, y[p.last]) : kScoreZero;
       if (parent_of[r] >= 0) {
         const Entry& src = surv[parent_of[r]];
         int c = p.last;
         int e = (c == src.last) ? add(src.pb, y[c]) : add(src.score, y[c]);
-        int side = logadd(same.pb, same.pnb);
-        same.pnb = logadd(same.pnb, e);
+        int side = score_logadd(same.pb, same.pnb);
+        same.pnb = score_logadd(same.pnb, e);
         if (!(side >= e)) {
           same.parent = parent_of[r];
           same.emit = c;
         }
         out.folds++;
       }
-      same.score = logadd(same.pb, same.pnb);
+      same.score = score_logadd(same.pb, same.pnb);
       queue.offer(same);
 
       for (int c = 1; c < kClasses; c++) {
@@ -202,9 +228,9 @@ int beam_ref_run(int width, int hash_width, int frames) {
         ext.hash = extend(p.hash, c, hash_width);
         ext.parent_hash = p.hash;
         ext.last = c;
-        ext.pb = kLogZero;
+        ext.pb = kScoreZero;
         ext.pnb = add(c == p.last ? p.pb : p.score, y[c]);
-        ext.score = logadd(ext.pb, ext.pnb);
+        ext.score = score_logadd(ext.pb, ext.pnb);
         ext.parent = r;
         ext.emit = c;
         queue.offer(ext);
