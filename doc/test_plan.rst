@@ -210,7 +210,7 @@ Uncounted points                    Verilator registers the point but folds its 
                                     the generated C++ of every coverage build, never by hand.
 State machine default arms          A ``default`` arm that only returns the state register to idle, reachable only
                                     from an encoding the register is never given
-Full case default                   The log-add table lists all 256 values of its index
+Full case default                   Each case of the log-add tables lists every value of its index
 ==================================  =================================================================================
 
 An exclusion by line number is allowed but must be checked again whenever its file changes.

@@ -28,6 +28,9 @@ import numpy as np
 LZ = -262144
 TOP = 262143
 LOG_ADD_SPAN = 65536
+SCORE_LZ = -2097152
+SCORE_TOP = 2097151
+SCORE_LOG_ADD_SPAN = 786432
 MAX_BEAM = 32
 QUAL_OFFSET = 1056
 RESULT_QUAL_OFFSET = 1024
@@ -38,17 +41,22 @@ HASH_INIT = 0x9E3779B97F4A
 BASES = "-ACGT"
 
 TABLE = [math.floor(8192.0 * math.log(1.0 + math.exp(-j / 32.0)) + 0.5) for j in range(256)] + [0]
+SCORE_TABLE = [math.floor(65536.0 * math.log(1.0 + math.exp(-j / 32.0)) + 0.5) for j in range(384)] + [0]
 
 
 # -----------------------------------------------------------------------------
-# Q5.13 arithmetic
+# Q5.13 log-softmax and Q5.16 search arithmetic
 # -----------------------------------------------------------------------------
 def sat(x):
     return LZ if x < LZ else TOP if x > TOP else x
 
 
+def sat_score(x):
+    return SCORE_LZ if x < SCORE_LZ else SCORE_TOP if x > SCORE_TOP else x
+
+
 def add(a, y):
-    return LZ if a == LZ or y == LZ else sat(a + y)
+    return SCORE_LZ if a == SCORE_LZ or y == LZ else sat_score(a + 8 * y)
 
 
 def log_add(a, b):
@@ -60,6 +68,18 @@ def log_add(a, b):
         return high
     i, r = divmod(d, 256)
     return sat(high + TABLE[i] - (((TABLE[i] - TABLE[i + 1]) * r + 128) // 256))
+
+
+def score_log_add(a, b):
+    high, low = (a, b) if a >= b else (b, a)
+    if low == SCORE_LZ:
+        return high
+    d = high - low
+    if d >= SCORE_LOG_ADD_SPAN:
+        return high
+    i, r = divmod(d, 2048)
+    step = SCORE_TABLE[i] - SCORE_TABLE[i + 1]
+    return sat_score(high + SCORE_TABLE[i] - ((step * r + 1024) // 2048))
 
 
 class Hash:
@@ -84,7 +104,7 @@ class Hash:
 # -----------------------------------------------------------------------------
 def decode(logits, width, hasher):
     """Returns the path class of every frame and the log-probabilities."""
-    survivors = [dict(h=hasher.initial, ph=0, last=0, pb=0, pnb=LZ, score=0, parent=0, cls=0)]
+    survivors = [dict(h=hasher.initial, ph=0, last=0, pb=0, pnb=SCORE_LZ, score=0, parent=0, cls=0)]
     words = []
     logps = []
     for frame in logits:
@@ -121,9 +141,9 @@ def decode(logits, width, hasher):
                 if old["h"] == entry["h"]:
                     queue.pop(index)
                     merged = dict(old if old["score"] >= entry["score"] else entry)
-                    merged["pb"] = log_add(old["pb"], entry["pb"])
-                    merged["pnb"] = log_add(old["pnb"], entry["pnb"])
-                    merged["score"] = log_add(merged["pb"], merged["pnb"])
+                    merged["pb"] = score_log_add(old["pb"], entry["pb"])
+                    merged["pnb"] = score_log_add(old["pnb"], entry["pnb"])
+                    merged["score"] = score_log_add(merged["pb"], merged["pnb"])
                     insert(merged)
                     return
             insert(entry)
@@ -134,28 +154,28 @@ def decode(logits, width, hasher):
                     continue
                 if slot == 0:
                     entry = dict(beam, parent=p, cls=0, pb=add(beam["score"], y[0]),
-                                 pnb=add(beam["pnb"], y[beam["last"]]) if beam["last"] else LZ)
+                                 pnb=add(beam["pnb"], y[beam["last"]]) if beam["last"] else SCORE_LZ)
                     if p in fold:
                         source = survivors[fold[p]]
                         c = beam["last"]
                         extension = add(source["pb"], y[c]) if c == source["last"] else add(source["score"], y[c])
-                        same = log_add(entry["pb"], entry["pnb"])
-                        entry["pnb"] = log_add(entry["pnb"], extension)
+                        same = score_log_add(entry["pb"], entry["pnb"])
+                        entry["pnb"] = score_log_add(entry["pnb"], extension)
                         if same < extension:
                             entry["parent"] = fold[p]
                             entry["cls"] = c
                 else:
                     pnb = add(beam["pb"], y[slot]) if slot == beam["last"] else add(beam["score"], y[slot])
-                    entry = dict(h=hasher.extend(beam["h"], slot), ph=beam["h"], last=slot, pb=LZ, pnb=pnb,
+                    entry = dict(h=hasher.extend(beam["h"], slot), ph=beam["h"], last=slot, pb=SCORE_LZ, pnb=pnb,
                                  parent=p, cls=slot)
-                entry["score"] = log_add(entry["pb"], entry["pnb"])
-                if entry["score"] != LZ:
+                entry["score"] = score_log_add(entry["pb"], entry["pnb"])
+                if entry["score"] != SCORE_LZ:
                     offer(entry)
 
         best = queue[0]["score"]
         for entry in queue:
             for key in ("pb", "pnb", "score"):
-                entry[key] = LZ if entry[key] == LZ else sat(entry[key] - best)
+                entry[key] = SCORE_LZ if entry[key] == SCORE_LZ else sat_score(entry[key] - best)
         words.append([(entry["parent"], entry["cls"]) for entry in queue])
         survivors = queue
 
