@@ -125,13 +125,13 @@ slow corner, before any buffering, is given in the following table. No unit has 
 - `make synth` has synthesized cgn_regs only at full size. cgn_mxu at 16 x 16 is 177,000 cells, so the full
   64 x 64 design was not attempted.
 - The depthwise engine does not support inputs narrower than ArrayDim. VERIFY refuses such programs with PROGRAM.
-- The float64 agreement check gates on every chunk that reaches a lane and fails. With the search state in Q5.16,
-  the top-level decode tests (`decode`, `lanes`, `greedy_w1`, `all_blank`, `repeat_split`, `random`, `two_slots`,
-  `mad_floor`, `retire_queued`) give 102 of 110 chunks (92.7 percent), against 101 of 110 with the Q5.13 search.
-  Every miss is a chunk of a random-weight network (kinds 0 and 3), whose outputs are near-uniform. Two are float64
-  ties below 1e-7 nats, and four remain when the lane's search is run in float64, so they come from the search
-  rather than its number format. On 320 chunks of the model alone (`model_selftest --dump`, the mix of kinds at
-  W = 32 and at mixed widths) agreement is 318 of 320 (99.4 percent).
+- The float64 agreement check gates on every chunk that reaches a lane and fails. With the search state in Q5.16, the
+  top-level decode tests (`decode`, `lanes`, `greedy_w1`, `all_blank`, `repeat_split`, `random`, `two_slots`,
+  `mad_floor`, `retire_queued`) give 102 of 110 chunks (92.7 percent), against 101 of 110 for the Q5.13 search
+  recomputed by `lane_check.py`. Every miss is a chunk of a random-weight network (kinds 0 and 3), whose outputs are
+  near-uniform. Two are float64 ties below 1e-7 nats, and four remain when the lane's search is run in float64, so
+  they come from the search rather than its number format. On 320 chunks of the model alone (`model_selftest --dump`,
+  the mix of kinds at W = 32 and at mixed widths) agreement is 318 of 320 (99.4 percent).
 - Three cover points of the test plan are not hit (`dv/cov/known_missed.txt`). Coverage is collected on the unit
   testbenches and the small top-level build only. The default build is not instrumented, to keep CI time down, so the
   `slot_swap` and `perf` runs do not count towards it.
