@@ -129,9 +129,10 @@ slow corner, before any buffering, is given in the following table. No unit has 
   top-level decode tests (`decode`, `lanes`, `greedy_w1`, `all_blank`, `repeat_split`, `random`, `two_slots`,
   `mad_floor`, `retire_queued`) give 102 of 110 chunks (92.7 percent), against 101 of 110 for the Q5.13 search
   recomputed by `lane_check.py`. Every miss is a chunk of a random-weight network (kinds 0 and 3), whose outputs are
-  near-uniform. Two are float64 ties below 1e-7 nats, and four remain when the lane's search is run in float64, so
-  they come from the search rather than its number format. On 320 chunks of the model alone (`model_selftest --dump`,
-  the mix of kinds at W = 32 and at mixed widths) agreement is 318 of 320 (99.4 percent).
+  near-uniform. Two are float64 ties below 1e-7 nats. Four remain when the lane's search is run in float64. Their
+  logits saturate, and the two best classes tie exactly in 77 to 422 frames, so these misses follow from tie order and
+  from -32768 being log zero in the lane rather than from the number format. On 320 chunks of the model alone
+  (`model_selftest --dump`, the mix of kinds at W = 32 and at mixed widths) agreement is 318 of 320 (99.4 percent).
 - Three cover points of the test plan are not hit (`dv/cov/known_missed.txt`). Coverage is collected on the unit
   testbenches and the small top-level build only. The default build is not instrumented, to keep CI time down, so the
   `slot_swap` and `perf` runs do not count towards it.
