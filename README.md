@@ -22,19 +22,22 @@ lanes of beam width up to 32. It is sized to basecall 1,536 channels sampled at 
 - AXI4 master (40-bit addresses, 256-bit data, 16 reads and 8 writes outstanding, 4 KiB burst splitting, one ID per
   client), AXI4-Lite register port, level interrupt.
 - Submission and completion rings in DRAM, completions in ring order through a 16-entry reorder buffer, a retry path
-  for a failed completion write.
+  for a failed completion write, ring registers that refuse writes until the block is disabled and idle.
 - Exact lower median and MAD per chunk by radix histograms, scaling to INT8 with counted saturation and a MAD floor.
 - 64 x 64 INT8 array with shadow weights swapped with the data wavefront, 512-row accumulator, double-buffered weight
   tiles, strides 1 to 6, dilations 1 to 8, kernels 1 to 15, channels 1 to 256.
-- Post-processing with bias, 16-bit multiplier, rounding shift, ReLU or a 256-entry table, residual add, and a
-  depthwise engine overlapped with the pointwise layers.
-- Two decoder lanes with a 48-bit prefix hash, a folded merge of extensions, a sorted insertion queue of depth 32, and
-  traceback with Phred qualities and a move table.
+- Post-processing with bias, 16-bit multiplier, rounding shift, ReLU or a 256-entry table and residual add.
+- A depthwise engine of 64 lanes with four MACs each (four output steps per lane, one tap per cycle), its own
+  requantization lanes and scratchpad ports, any channel count from 1 to 256, overlapped with the pointwise passes of
+  the previous layer whatever the two layers' regions.
+- Scratchpad arbitration with the window reader first and rotating priority below it, with a stated starvation bound.
+- Two decoder lanes with a 48-bit prefix hash, a folded merge of extensions, a sorted insertion queue of depth 32,
+  Q5.16 search state with a 12-nat log-add table, and traceback with Phred qualities and a move table.
 - Four model slots that are loaded, verified, activated, retired and erased while chunks run.
 
 The design is specified in `doc/interface.rst` (ports, registers, formats, numeric rules) and
 `doc/decoder.rst` (decoder lanes), described in `doc/architecture.rst`, and its review record is
-`doc/design_review.rst`. Software sees the block through `include/cgn_regs.h`.
+`doc/design_review.rst`. The test plan is `doc/test_plan.rst`. Software sees the block through `include/cgn_regs.h`.
 
 ## Layout
 
@@ -46,28 +49,32 @@ The design is specified in `doc/interface.rst` (ports, registers, formats, numer
 | `dv/model/`  | Bit-exact C++ reference model, called over DPI-C                             |
 | `dv/py/`     | NumPy checks of the convolutions and of the beam search                      |
 | `dv/mutants/`| Mutant table and runner                                                      |
+| `dv/gate/`   | Gate-level testbenches of the synthesized netlist                            |
 | `formal/`    | SymbiYosys proofs                                                            |
 | `syn/`       | OpenROAD flow configuration for ASAP7                                        |
 | `doc/`       | Specification and design documents                                           |
 
 ## Running
 
-The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with NumPy, and the OpenROAD flow for
-`make synth` and `make pnr`.
+The tools are Verilator 5, slang, Yosys with `read_slang`, SymbiYosys, Icarus Verilog, Python 3 with NumPy, and the
+OpenROAD flow for the synthesis, layout and gate-level targets.
 
-| Target          | What it does                                                                      |
-|-----------------|-----------------------------------------------------------------------------------|
-| `make lint`     | Verilator `-Wall` and slang on both shipped builds (`cgn_top`, `cgn_top_pnr`)     |
-| `make elab`     | Yosys elaboration of both builds, failing on latches, loops and driver faults     |
-| `make test`     | Unit tests, top-level tests on both configurations, NumPy checks                  |
-| `make formal`   | SymbiYosys proofs                                                                 |
-| `make coverage` | Line and branch coverage with cover points                                        |
-| `make mutants`  | The mutant table run against its tests                                            |
-| `make synth`    | Synthesis and timing at full size, unit by unit                                   |
-| `make pnr`      | OpenROAD flow of one unit (`UNIT=cgn_regs`) at the place-and-route size           |
+| Target                | What it does                                                                    |
+|-----------------------|---------------------------------------------------------------------------------|
+| `make lint`           | Verilator `-Wall` and slang on both shipped builds (`cgn_top`, `cgn_top_pnr`)   |
+| `make elab`           | Yosys elaboration of both builds, failing on latches, loops and driver faults   |
+| `make test`           | Unit tests, top-level tests on both configurations, model self-test, NumPy checks |
+| `make formal`         | SymbiYosys proofs                                                               |
+| `make coverage`       | Line and branch coverage with cover points                                      |
+| `make mutants`        | The mutant table run against its tests                                          |
+| `make synth`          | Synthesis and timing at full size, unit by unit (`make synth-<unit>` for one)   |
+| `make pnr`            | OpenROAD flow of one unit (`UNIT=cgn_regs`) at the place-and-route size         |
+| `make gate-netlist`   | Flow synthesis of `cgn_top_pnr`                                                 |
+| `make gate-smoke`     | The `smoke` test on that netlist in Verilator                                   |
+| `make gate-xcheck`    | Reset of that netlist from X in Icarus Verilog, every control output checked    |
 
-CI runs `.ci/run`, which installs what it needs and calls `make lint elab test formal coverage mutants`.
-
+CI runs `.ci/run`, which installs what it needs and calls `make lint elab test formal coverage mutants`, with the
+test binaries built two at a time and the runs six at a time. `make test` ends with a `N passed, M failed` line.
 ## Measured results
 
 Every figure below was measured in this repository with seed 1. The make target that produced it is named in the
