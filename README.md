@@ -82,16 +82,19 @@ table. Targets are the requirements' figures.
 
 | Figure | Measured | Target | Make target (test) |
 |--------|----------|--------|--------------------|
-| Array busy on strided and pointwise layers, four 1,024-frame chunks of the reference network, 200-cycle DRAM latency | 90.66 % (strided 99.73 %, pointwise 87.08 %) | >= 80 % | `make test` (`perf`, default build) |
-| Cycles per output frame in that run | 247.7 | 260 per new frame, 230.5 per frame with the 583-sample overlap | `make test` (`perf`) |
-| Pointwise passes waiting for depthwise output, four chunks | 176,888 cycles | none stated | `make test` (`perf`) |
+| Cycles per 1,024-frame chunk of the reference network, four chunks back to back at 200-cycle DRAM latency, first array pass to last over four | 216,750 (211.7 per output frame) | <= 236,300 | `make test` (`perf`, default build) |
+| Interval between completions in that run | 216,750 | <= 236,300 | `make test` (`perf`) |
+| Array busy on strided and pointwise layers in that run | 97.62 % (strided 100.00 %, pointwise 96.57 %) | >= 80 % | `make test` (`perf`) |
+| Pointwise passes waiting for depthwise output in that run (DW_WAIT) | 116,676 cycles | reported | `make test` (`perf`) |
+| Depthwise engine, kernel 15, 512 steps of one group | 1,965 cycles alone and beside busy post-processing (3.744 per step) | 4 commands of 256 channels back to back <= 7,821 | `make test` (`dw`, `vpu` unit tests) |
+| Longest scratchpad wait with every stream on one bank | 9 cycles (window reader 5) | 12 (window reader 5) | `make test` (`spad` unit test) |
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
 | Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.11 % | <= 10 % | `make test` (`slot_swap`, default build) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
-| Float64 prefix beam search giving the same bases, basecaller-like and peaked chunks | 36 of 36 and 14 of 14 | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 1,684 of 1,684 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines, 99.5 % branches; 117 of 120 cover points | 90 %, every cover point | `make coverage` |
-| Mutants killed | 29 of 30, one waived as equivalent | 30, at most two waived | `make mutants` |
+| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 207 of 214 (96.7 %) | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 3,496 of 3,496 | all | `make test` (`numpy`, `check_conv.py`) |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.8 % lines (5,157 of 5,166), 99.5 % branches (1,293 of 1,299); 120 of 121 cover points | 90 %, every cover point | `make coverage` |
+| Mutants killed | 29 of 30 killed, M25 waived as equivalent | 30, at most two waived | `make mutants` |
 
 The formal proofs run by `make formal` are listed in the following table.
 
@@ -102,56 +105,81 @@ The formal proofs run by `make formal` are listed in the following table.
 | `formal/beam/cgn_beam_queue.sby` | The beam queue stays sorted and no two entries share a hash | k-induction at depth 8, queue depth 4, 4-bit hash |
 | `formal/beam/cgn_beam_queue_cover.sby` | The queue can fill and can merge | Both reached |
 
-`make pnr` (OpenROAD flow, ASAP7, 400 MHz, place-and-route configuration) was run to floorplan only. Its timing at the
-slow corner, before any buffering, is given in the following table. No unit has been placed and routed to the end.
+## Synthesis and layout
 
-| Unit | Cells | Worst setup slack (ps) |
-|------|-------|------------------------|
-| cgn_regs | 5,102 | +729 |
-| cgn_cmd | 29,094 | +351 |
-| cgn_mtab | 17,992 | +391 |
-| cgn_seq | 26,462 | +763 |
-| cgn_sig | 51,328 | +876 |
-| cgn_dma | 66,053 | +1,011 |
-| cgn_spad | 48,464 | +1,330 |
-| cgn_mxu | 179,650 | +853 |
-| cgn_trace | 39,824 | -363 (unbuffered fanout) |
-| cgn_vpu | 416,499 | -2,381 (synthesis only, unbuffered fanout) |
+`make synth` synthesizes each unit at the default configuration through the OpenROAD flow and times it at the slow
+corner before placement, on data pins only. cgn_mxu is synthesized as one row (cgn_mxu_row) and the rest with the 64
+rows as black boxes timed by the row's Liberty model (`syn/README.md`, section 5). The figures are given in the
+following table. "Buffered" is the worst slack after the report's own `repair_design` on a copy that is not saved.
+
+| Unit | Cells | Flops | Macros | Worst setup slack, WC (ps) | Buffered (ps) | Make target |
+|------|------:|------:|-------:|---------------------------:|--------------:|-------------|
+| cgn_regs | 4,238 | 740 | 0 | +645 | +645 | `make synth-cgn_regs` |
+| cgn_cmd | 28,768 | 5,093 | 0 | +272 | +272 | `make synth-cgn_cmd` |
+| cgn_mtab | 16,860 | 1,910 | 52 | +427 | +427 | `make synth-cgn_mtab` |
+| cgn_sig | 71,623 | 11,929 | 0 | +1,148 | +1,148 | `make synth-cgn_sig` |
+| cgn_dma | 48,778 | 8,755 | 29 | +1,068 | +1,068 | `make synth-cgn_dma` |
+| cgn_spad | 217,878 | 11,246 | 128 | +1,305 | +1,305 | `make synth-cgn_spad` |
+| cgn_mxu_row | 42,719 | 4,032 | 0 | +751 | +751 | `make synth-cgn_mxu_row` |
+| cgn_mxu without rows | 111,306 | 67,607 | 256 | -2,537 | +786 | `make synth-cgn_mxu` |
+| cgn_trace | 36,181 | 4,674 | 64 | +588 | not run | `make synth SYN_UNITS=cgn_trace` |
+| cgn_beam (Q5.13 search) | 256,496 | 16,495 | 32 | +683 | not run | `make synth SYN_UNITS=cgn_beam` |
+
+The whole of cgn_mxu is 2,845,322 cells and 325,655 flops. cgn_mtab, cgn_cmd, cgn_regs, cgn_sig, cgn_dma and cgn_spad
+were synthesized before the last changes to the scratchpad (a fifth shared stream), the register file (ring register
+refusal) and VERIFY (depthwise region size), and cgn_mxu before the tile rows were registered row to row. cgn_beam was
+synthesized before the search state was widened to Q5.16. cgn_seq and cgn_vpu have not been synthesized at the
+default configuration.
+
+At the place-and-route size, `make pnr` was run to the stages in the following table.
+
+| Unit | Stage | Cells | Worst data setup slack, WC (ps) | Notes |
+|------|-------|------:|--------------------------------:|-------|
+| cgn_regs | routed (6_final) | 9,731 | +565 | 0 DRC; hold +11 ps at WC and +10 ps at BC, with the 50 ps input budget |
+| cgn_mtab | clock tree | | | Ran out of hold buffers with the 50 ps input budget; passed clock tree synthesis with 150 ps; routing was stopped by the machine running out of memory |
+| cgn_cmd | clock tree | | | Ran out of hold buffers with the 50 ps input budget; not rerun |
+| cgn_vpu | floorplan | 370,486 | -64 | Before the depthwise write port; 68 endpoints on one parameter write-address bit, fixed in the RTL since and not rerun |
+| cgn_mxu | floorplan | 181,790 | +844 | |
+| cgn_dma | floorplan | 66,053 | +1,011 | |
+| cgn_spad | floorplan | | +1,341 | Before the fifth shared stream |
+| cgn_beam | floorplan | 283,452 | +517 | Q5.16 search |
+| cgn_trace | floorplan | 40,467 | +588 | |
 
 ## Known issues
 
-- The real-time rate is missed. The `perf` test gives 247.7 cycles per frame, or about 279 per new frame with the
-  583-sample chunk overlap, against 260. The pointwise passes wait on the depthwise engine, which takes 4.07 to 4.2
-  cycles per step at kernel 15 in its unit test against 4, and whose scratchpad port has low priority.
-- Timing at 400 MHz is not shown. `make pnr` reached floorplan only. cgn_trace and cgn_vpu fail there on unbuffered
-  high-fanout nets, which placement would buffer, and no unit was routed.
-- cgn_beam does not pass the flow's synthesis, because the survivor array in cgn_beam_search (4,960 bits of flops) is
-  read as a memory above the flow's 4,096-bit limit.
-- cgn_vpu has 416,499 cells at the place-and-route size, which is too large for one layout run. Its parameter
-  buffers should move to RAM macros.
-- `make synth` has synthesized cgn_regs only at full size. cgn_mxu at 16 x 16 is 177,000 cells, so the full
-  64 x 64 design was not attempted.
-- The depthwise engine does not support inputs narrower than ArrayDim. VERIFY refuses such programs with PROGRAM.
-- The float64 agreement check gates on every chunk that reaches a lane and fails. With the search state in Q5.16, the
-  top-level decode tests (`decode`, `lanes`, `greedy_w1`, `all_blank`, `repeat_split`, `random`, `two_slots`,
-  `mad_floor`, `retire_queued`) give 102 of 110 chunks (92.7 percent), against 101 of 110 for the Q5.13 search
-  recomputed by `lane_check.py`. Every miss is a chunk of a random-weight network (kinds 0 and 3), whose outputs are
-  near-uniform. Two are float64 ties below 1e-7 nats. Four remain when the lane's search is run in float64. Their
-  logits saturate, and the two best classes tie exactly in 77 to 422 frames, so these misses follow from tie order and
-  from -32768 being log zero in the lane rather than from the number format. On 320 chunks of the model alone
-  (`model_selftest --dump`, the mix of kinds at W = 32 and at mixed widths) agreement is 318 of 320 (99.4 percent).
-- Three cover points of the test plan are not hit (`dv/cov/known_missed.txt`). Coverage is collected on the unit
-  testbenches and the small top-level build only. The default build is not instrumented, to keep CI time down, so the
-  `slot_swap` and `perf` runs do not count towards it.
-- The outcome of an AXI4-Lite read and write in the same cycle is specified but untested, because the testbench's
-  register master issues one access at a time.
-- A write of CQ_SIZE while a completion write is outstanding is not handled. Software must wait for STATUS.IDLE.
-- cgn_seq starts the next chunk's layer setup and parameter load only after the previous chunk's lane start, which
-  costs about 100 cycles per layer.
-- The depthwise of the next DWPW layer overlaps the current layer only when both layers use the same depthwise base
-  and row size.
+- No unit except cgn_regs has been placed and routed, and cgn_regs was routed with the 50 ps minimum input delay that
+  was later raised to 150 ps and has not been rerun. Routing cgn_mtab took about 9 GB and ran out of memory beside
+  the other builds on the machine.
+- cgn_vpu has 370,486 cells at the place-and-route size, twice the array's 181,790 and too large for one layout run.
+  The depthwise engine is most of it: its four window banks are exactly 4,096 bits at 16 lanes, so the RAM wrapper
+  keeps them in flops, and it has its own 16 requantization lanes.
+- cgn_seq and cgn_vpu have not been synthesized at the default configuration, and cgn_mxu has -2,537 ps before
+  buffering at full size (unbuffered fanout of `read_tag`, +786 ps after `repair_design`).
+- `make gate-smoke` has not been run. The Verilator build of the 1.39-million-cell netlist of cgn_top_pnr needs more
+  than 13 GB and was stopped. `make gate-xcheck` passed on a netlist made before the last RTL changes, with the flow's
+  memory limit raised to 8,192 bits, which is no longer needed and no longer set.
+- The float64 agreement check gates on every chunk that reaches a lane and fails: 207 of 214 chunks (96.7 percent)
+  in `make test`, against 98 percent. The second attempt on the numerics widened the search state from Q5.13 to Q5.16
+  and extended the log-add table from 8 to 12 nats, which gave 318 of 320 (99.4 percent) on chunks of the model alone
+  and one more agreeing chunk on the top-level dumps. Every miss is a chunk of a random-weight network (kinds 0 and 3)
+  with near-uniform outputs. Of the seven, five have a negative margin (the lane found the likelier prefix), one is a
+  float64 tie (3e-9 nats), and one has a margin of 0.31 nats. Chunks whose logits saturate tie exactly in many frames,
+  so the misses follow from tie order and from -32768 being log zero in the lane rather than from the number format.
+- The pointwise passes still wait on the depthwise engine for 116,676 cycles over the four chunks of `perf`,
+  against "near zero" after a chunk's first DWPW layer. The counter counts pointwise windows held on depthwise
+  output, which also happens while the array is busy with other passes. About one time block (about 1,100 cycles) of
+  array idle remains at each DWPW to DWPW boundary, because the next layer's last channel group can start only after
+  the current layer's last post. Real time is met with about 8 percent margin.
+- A convolution that reads the previous layer's output starts after the output blocks that its first time block needs,
+  but its later blocks wait for the whole previous layer.
+- cp_beam_start_wait is not hit (`dv/cov/known_missed.txt`). The default build is not instrumented for coverage, to
+  keep CI time down, so `perf` and `slot_swap` do not count towards it.
+- The log-softmax keeps its own Q5.13 log-add and table beside the search's Q5.16 log-add, two modules of the same
+  shape (`cgn_beam_softmax_logadd`, `cgn_beam_logadd`) that could be one parameterized module.
 - Mutant M25 is waived as equivalent by reasoning (`dv/mutants/waivers.tsv`), not proven with eqy.
 - The unit testbenches were written by the units' designers, each with its own reference model. The top-level
-  testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL.
-- `rtl/lib/cgn_asap7_macros.sv` declares several macros in one file. It is read only by the layout flow.
-- A full CI run took 30.5 minutes in a clean clone on this 8-core machine, just over the half-hour aim.
+  testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL. The
+  decoder's numerics in the model were changed by the decoder's designer to follow the changed specification.
+- The mapping comments in `rtl/lib/cgn_ram_1r1w_asap7.sv` give old shapes for the beam frame bank (95 x 1,024, not
+  80) and the residual queue (128 x 64 at 16 lanes).
+- A full CI run took 25.4 minutes in a clean clone on this 8-core machine, with the test runs six at a time.
