@@ -136,7 +136,7 @@ At the place-and-route size, `make pnr` was run to the stages in the following t
 | Unit | Stage | Cells | Worst data setup slack, WC (ps) | Notes |
 |------|-------|------:|--------------------------------:|-------|
 | cgn_regs | routed (6_final) | 9,731 | +565 | 0 DRC; hold +11 ps at WC and +10 ps at BC, with the 50 ps input budget |
-| cgn_mtab | clock tree | | | Ran out of hold buffers with the 50 ps input budget; passed clock tree synthesis with 150 ps; routing was stopped by the machine running out of memory |
+| cgn_mtab | routed | 22,639 | +73 | 0 DRC; hold +61 ps at WC and -7 ps at BC; BC setup +526 ps. With the 50 ps input budget it ran out of hold buffers at clock tree synthesis |
 | cgn_cmd | clock tree | | | Ran out of hold buffers with the 50 ps input budget; not rerun |
 | cgn_vpu | floorplan | 370,486 | -64 | Before the depthwise write port; 68 endpoints on one parameter write-address bit, fixed in the RTL since and not rerun |
 | cgn_mxu | floorplan | 181,790 | +844 | |
@@ -147,9 +147,9 @@ At the place-and-route size, `make pnr` was run to the stages in the following t
 
 ## Known issues
 
-- No unit except cgn_regs has been placed and routed, and cgn_regs was routed with the 50 ps minimum input delay that
-  was later raised to 150 ps and has not been rerun. Routing cgn_mtab took about 9 GB and ran out of memory beside
-  the other builds on the machine.
+- Only cgn_regs and cgn_mtab have been placed and routed. cgn_mtab (`make pnr UNIT=cgn_mtab`) has -7 ps of hold
+  slack at the fast corner (BC), because hold is repaired at the slow corner only. cgn_regs was routed with the 50 ps
+  minimum input delay that was later raised to 150 ps and has not been rerun. Routing cgn_mtab takes about 9 GB.
 - cgn_vpu has 370,486 cells at the place-and-route size, twice the array's 181,790 and too large for one layout run.
   The depthwise engine is most of it: its four window banks are exactly 4,096 bits at 16 lanes, so the RAM wrapper
   keeps them in flops, and it has its own 16 requantization lanes.
