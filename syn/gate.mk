@@ -19,8 +19,6 @@ GATE_TIME     := /usr/bin/time -f "%e s, peak %M KB"
 GATE_MEM_LIMIT ?= 18000000
 GATE_ULIMIT    := ulimit -v $(GATE_MEM_LIMIT) &&
 
-GATE_MEMORY_MAX_BITS ?= 4096
-
 # -----------------------------------------------------------------------------
 # Netlist from the flow's synthesis, place-and-route configuration
 # -----------------------------------------------------------------------------
@@ -28,7 +26,7 @@ gate-netlist:
 	@mkdir -p $(GATE_RUN)
 	@echo "== synth cgn_top_pnr (place-and-route configuration)"
 	@$(GATE_TIME) -o $(GATE_RUN)/synth_time.txt $(ORFS) UNIT=cgn_top_pnr WORK_HOME=$(GATE_RUN) \
-	  SYNTH_MEMORY_MAX_BITS=$(GATE_MEMORY_MAX_BITS) $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
+	  $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
 	  || { tail -30 $(GATE_RUN)/flow.log; exit 1; }
 	@test -s $(GATE_NETLIST)
 	@echo "netlist: $$(grep -m1 -E '^ +[0-9]+ +[0-9.E+]+ cells$$' \
