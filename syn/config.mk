@@ -86,4 +86,9 @@ export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
 export PLACE_DENSITY    ?= 0.60
 
+# Hold is repaired on the estimated parasitics of clock tree synthesis and
+# global routing, and nothing repairs it after detailed routing. cgn_mtab ended
+# routing at -7 ps hold at BC with no margin, so every unit keeps 30 ps
+export HOLD_SLACK_MARGIN ?= 30
+
 export NUM_CORES ?= $(shell nproc)
