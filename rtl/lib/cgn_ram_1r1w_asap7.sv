@@ -15,23 +15,7 @@
 //   2      fakeregfile_32x46       32    46              210
 //
 // On a tie the lower index wins. The write mask is driven all ones. The
-// arrays of the design map as follows (- for flops).
-//
-//   Array                   Place-and-route          Default
-//   cgn_mtab quality table  256 x 32,   6 x 32x46    256 x 32,    6 x 32x46
-//   cgn_dma read buffer     262 x 64,   5 x 64x64    262 x 64,    5 x 64x64
-//   cgn_dma read buffer     262 x 16,   6 x 32x46    262 x 16,    6 x 32x46
-//   cgn_dma tile buffer     256 x 16,   -            256 x 128,   4 x 128x64
-//   cgn_mxu accumulator     512 x 512, 32 x 128x64   2048 x 512, 128 x 128x64
-//   cgn_mxu output          512 x 48,   8 x 64x64    2048 x 144,  64 x 128x64
-//   cgn_vpu parameters      216 x 32,   5 x 32x46    216 x 8,     -
-//   cgn_vpu weights         256 x 32,   6 x 32x46    256 x 8,     -
-//   cgn_vpu residual queue  128 x 32,   -            512 x 32,   12 x 32x46
-//   cgn_vpu output queue    150 x 32,   4 x 32x46    534 x 32,   12 x 32x46
-//   cgn_vpu dw queue        148 x 16,   -            532 x 16,   12 x 32x46
-//   cgn_beam frame bank      80 x 1024, 16 x 128x64   80 x 1024,  16 x 128x64
-//   cgn_trace bank          256 x 1024, 32 x 128x64  256 x 1024,  32 x 128x64
-//   cgn_trace path            3 x 1024, -              3 x 1024,  -
+// tiling of each array follows from its width and depth by this rule alone.
 
 module cgn_ram_1r1w_asap7 #(
   parameter int unsigned Width = 32,
