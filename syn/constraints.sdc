@@ -22,20 +22,31 @@ set_clock_uncertainty 25.0 [get_clocks core_clk]
 set in_max_delay  [expr {0.30 * $clk_period}]
 set out_max_delay [expr {0.30 * $clk_period}]
 
-# A unit input is launched by a register of a neighbouring unit on the same
-# clock tree, so its earliest arrival includes that register's clock insertion
-# delay (about 150 ps at WC after clock tree synthesis) and its clock-to-output
-# delay. A 50 ps budget made hold repair run out of buffers on cgn_mtab
-# and cgn_cmd.
-set in_min_delay  150.0
+# A unit port meets a register of a neighbouring unit on the same balanced
+# clock tree, whose clock arrives with this unit's own. Port delays are
+# therefore taken from the clock pin of one of the unit's flops, so that they
+# carry the unit's clock insertion delay. Timed from the clock port instead, a
+# minimum input delay had to stand in for that insertion delay. The tree of
+# cgn_mtab is 300 to 380 ps deep at WC, and with 150 ps hold repair of cgn_cmd
+# ran out of buffers. The 20 ps minimum is the neighbour's clock-to-output delay less the
+# skew between the two registers.
+set in_min_delay  20.0
 set out_min_delay 0.0
+
+set flop_clock_pins {}
+foreach pin [all_registers -clock_pins -edge_triggered] {
+  if { [get_property $pin lib_pin_name] == "CLK" } {
+    lappend flop_clock_pins [get_full_name $pin]
+  }
+}
+set ref_pin [get_pins [lindex [lsort $flop_clock_pins] 0]]
 
 set data_inputs [all_inputs -no_clocks]
 
-set_input_delay  -max $in_max_delay  -clock core_clk $data_inputs
-set_input_delay  -min $in_min_delay  -clock core_clk $data_inputs
-set_output_delay -max $out_max_delay -clock core_clk [all_outputs]
-set_output_delay -min $out_min_delay -clock core_clk [all_outputs]
+set_input_delay  -max $in_max_delay  -clock core_clk -reference_pin $ref_pin $data_inputs
+set_input_delay  -min $in_min_delay  -clock core_clk -reference_pin $ref_pin $data_inputs
+set_output_delay -max $out_max_delay -clock core_clk -reference_pin $ref_pin [all_outputs]
+set_output_delay -min $out_min_delay -clock core_clk -reference_pin $ref_pin [all_outputs]
 
 # -----------------------------------------------------------------------------
 # Drive and load
