@@ -30,9 +30,9 @@ One clock, `core_clk`, is defined on `clk_i` with a period of 2,500 ps and 25 ps
 | Delay | Inputs | Outputs |
 |---|---|---|
 | Maximum | 750 ps | 750 ps |
-| Minimum | 150 ps | 0 ps |
+| Minimum | 20 ps | 0 ps |
 
-The minimum input delay stands for a register of a neighbouring unit on the same clock tree, whose clock insertion delay (about 150 ps at WC after clock tree synthesis) and clock-to-output delay come before its data. With 50 ps, clock tree synthesis of cgn_mtab and cgn_cmd stopped at the hold-buffer limit. The minimum and maximum delays are separate commands applied to `all_inputs -no_clocks` and `all_outputs`, so every port except `clk_i` has both, `rst_ni` included. Inputs are driven by a BUFx2 cell and outputs are loaded with 2 fF. The constraints hold no timing exceptions.
+Each port meets a register of a neighbouring unit on the same balanced clock tree, so the delays are taken from the clock pin of one of the unit's own flops (`-reference_pin`, the first flop clock pin by name) and carry the unit's clock insertion delay at each corner, 300 to 380 ps at WC in cgn_mtab. The 20 ps minimum input delay is the neighbour's clock-to-output delay less the skew between the two registers. Timed from the clock port, the minimum input delay had to stand in for the insertion delay, and clock tree synthesis of cgn_mtab and cgn_cmd stopped at the hold-buffer limit with 50 ps, and of cgn_cmd again with 150 ps. The minimum and maximum delays are separate commands applied to `all_inputs -no_clocks` and `all_outputs`, so every port except `clk_i` has both, `rst_ni` included. Inputs are driven by a BUFx2 cell and outputs are loaded with 2 fF. The constraints hold no timing exceptions.
 
 ## 4 Reports
 
