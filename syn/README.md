@@ -34,6 +34,8 @@ One clock, `core_clk`, is defined on `clk_i` with a period of 2,500 ps and 25 ps
 
 Each port meets a register of a neighbouring unit on the same balanced clock tree, so the delays are taken from the clock pin of one of the unit's own flops (`-reference_pin`, the first flop clock pin by name) and carry the unit's clock insertion delay at each corner, 300 to 380 ps at WC in cgn_mtab. The 20 ps minimum input delay is the neighbour's clock-to-output delay less the skew between the two registers. Timed from the clock port, the minimum input delay had to stand in for the insertion delay, and clock tree synthesis of cgn_mtab and cgn_cmd stopped at the hold-buffer limit with 50 ps, and of cgn_cmd again with 150 ps. The minimum and maximum delays are separate commands applied to `all_inputs -no_clocks` and `all_outputs`, so every port except `clk_i` has both, `rst_ni` included. Inputs are driven by a BUFx2 cell and outputs are loaded with 2 fF. The constraints hold no timing exceptions.
 
+Hold is repaired at clock tree synthesis and after global routing on estimated parasitics, at both corners, and not after detailed routing. config.mk therefore sets a 30 ps hold margin (`HOLD_SLACK_MARGIN`), because cgn_mtab ended routing at -7 ps hold at BC without one.
+
 ## 4 Reports
 
 A run is reported stage by stage. report.tcl loads the synthesis, floorplan and routed databases (6_final, or 5_route when the run stopped there) and writes a summary beside the run as <unit>_<stage>.rpt, with the five worst setup paths at WC and hold paths at BC in two more files. Parasitics are estimated from placement from stage 3 on and read from SPEF at 6_final, and clocks are propagated from clock tree synthesis on. Each summary gives the cells, registers, macros and areas, and the following fields per corner.
