@@ -28,12 +28,16 @@ module cgn_mxu
 
   localparam int unsigned Dim = Cfg.ArrayDim;
   localparam int unsigned VecWidth = Dim * 8;
-  localparam int unsigned SumWidth = Dim * 32;
   localparam int unsigned PsumWidth = $clog2(Dim) + 16;
   localparam int unsigned RowWidth = $clog2(Dim);
   localparam int unsigned AccDepth = Cfg.AccDepth;
   localparam int unsigned AccAddrWidth = $clog2(AccDepth);
   localparam int unsigned StepWidth = $bits(pass_i.count);
+
+  // Lanes per accumulator group, each with its own RAM banks and control
+  localparam int unsigned GroupLanes = 4;
+  localparam int unsigned Groups = Dim / GroupLanes;
+  localparam int unsigned GroupWidth = GroupLanes * 32;
 
   // Cycles from the input register to the de-skewed partial sums
   localparam int unsigned ArrayLatency = 2 * Dim + 1;
@@ -45,7 +49,6 @@ module cgn_mxu
 
   // Output buffer covers the round trip from admission to credit return
   localparam int unsigned OutDepth = 2 * Dim + 16;
-  localparam int unsigned OutPtrWidth = $clog2(OutDepth);
   localparam int unsigned OutCntWidth = $clog2(OutDepth + 1);
   localparam int unsigned FlightWidth = $clog2(ArrayLatency + 8);
 
@@ -178,10 +181,10 @@ module cgn_mxu
     end
   end
 
+  // The tile row is registered every cycle and qualified by wgt_we_q, which
+  // keeps the row take off the enables of the whole data word.
   always_ff @(posedge clk_i) begin
-    if (row_take) begin
-      wgt_data_q <= tile_row_i;
-    end
+    wgt_data_q <= tile_row_i;
   end
 
   // Bank state, filled by the loader and released at the end of its pass
@@ -243,12 +246,14 @@ module cgn_mxu
   // ---------------------------------------------------------------------------
   // Step tags, delayed to meet the partial sums at the accumulator
   // ---------------------------------------------------------------------------
-  step_tag_t tag_q    [ArrayLatency];
-  step_tag_t read_tag;
+  // The last stage of the delay line sits in every lane group, so the chain
+  // here ends one stage short of the array latency.
+  step_tag_t tag_q   [ArrayLatency-1];
+  step_tag_t tag_tail;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int stage = 0; stage < ArrayLatency; stage++) begin
+      for (int stage = 0; stage < ArrayLatency - 1; stage++) begin
         tag_q[stage] <= '0;
       end
     end else begin
@@ -258,156 +263,48 @@ module cgn_mxu
         last: head.last,
         addr: step_q[AccAddrWidth-1:0]
       };
-      for (int stage = 1; stage < ArrayLatency; stage++) begin
+      for (int stage = 1; stage < ArrayLatency - 1; stage++) begin
         tag_q[stage] <= tag_q[stage-1];
       end
     end
   end
 
-  assign read_tag = tag_q[ArrayLatency-1];
+  assign tag_tail = tag_q[ArrayLatency-2];
 
   // ---------------------------------------------------------------------------
-  // Accumulator: read, add, write
+  // Accumulators and output buffers, one per lane group
   // ---------------------------------------------------------------------------
-  step_tag_t                    add_tag_q;
-  logic                         write_valid_q;
-  logic                         write_last_q;
-  logic      [AccAddrWidth-1:0] write_addr_q;
-  logic                         add_fwd_write_q;
-  logic                         add_fwd_old_q;
-  logic      [    SumWidth-1:0] acc_rdata;
-  logic      [    SumWidth-1:0] acc_prev;
-  logic      [    SumWidth-1:0] acc_sum;
-  logic      [    SumWidth-1:0] write_sum_q;
-  logic      [    SumWidth-1:0] old_sum_q;
-  logic                         fwd_write;
-  logic                         fwd_old;
-  logic                         acc_write;
-  logic                         out_push;
+  logic [     Groups-1:0] group_sum_valid;
+  logic [     Groups-1:0] group_write_valid;
+  logic [OutCntWidth-1:0] group_count       [Groups];
+  logic                   write_valid;
 
-  // A read in the cycle of the write to the same row returns the old word,
-  // and the row in the add stage is not written yet, so both are forwarded.
-  assign fwd_write = add_tag_q.valid && !add_tag_q.last && (add_tag_q.addr == read_tag.addr);
-  assign fwd_old   = write_valid_q && !write_last_q && (write_addr_q == read_tag.addr);
-
-  assign acc_write = write_valid_q && !write_last_q;
-  assign out_push  = write_valid_q && write_last_q;
-
-  cgn_ram_1r1w #(
-    .Width(SumWidth),
-    .Depth(AccDepth)
-  ) u_acc_ram (
-    .clk_i    (clk_i),
-    .rd_en_i  (read_tag.valid && !read_tag.first),
-    .rd_addr_i(read_tag.addr),
-    .rd_data_o(acc_rdata),
-    .wr_en_i  (acc_write),
-    .wr_addr_i(write_addr_q),
-    .wr_data_i(write_sum_q)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      add_tag_q       <= '0;
-      write_valid_q   <= 1'b0;
-      write_last_q    <= 1'b0;
-      write_addr_q    <= '0;
-      add_fwd_write_q <= 1'b0;
-      add_fwd_old_q   <= 1'b0;
-    end else begin
-      add_tag_q       <= read_tag;
-      write_valid_q   <= add_tag_q.valid;
-      write_last_q    <= add_tag_q.last;
-      write_addr_q    <= add_tag_q.addr;
-      add_fwd_write_q <= fwd_write;
-      add_fwd_old_q   <= fwd_old;
-    end
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    cgn_mxu_acc #(
+      .Cfg      (Cfg),
+      .Lanes    (GroupLanes),
+      .PsumWidth(PsumWidth),
+      .OutDepth (OutDepth)
+    ) u_acc (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tag_valid_i  (tag_tail.valid),
+      .tag_first_i  (tag_tail.first),
+      .tag_last_i   (tag_tail.last),
+      .tag_addr_i   (tag_tail.addr),
+      .psum_i       (psum[GroupLanes*PsumWidth*group+:GroupLanes*PsumWidth]),
+      .sum_ready_i  (sum_ready_i),
+      .sum_valid_o  (group_sum_valid[group]),
+      .sum_o        (sum_o[GroupWidth*group+:GroupWidth]),
+      .write_valid_o(group_write_valid[group]),
+      .count_o      (group_count[group])
+    );
   end
 
-  always_comb begin
-    if (add_tag_q.first) begin
-      acc_prev = '0;
-    end else if (add_fwd_write_q) begin
-      acc_prev = write_sum_q;
-    end else if (add_fwd_old_q) begin
-      acc_prev = old_sum_q;
-    end else begin
-      acc_prev = acc_rdata;
-    end
-  end
-
-  for (genvar lane = 0; lane < Dim; lane++) begin : g_lane_add
-    logic signed [PsumWidth-1:0] partial;
-
-    assign partial              = psum[PsumWidth*lane+:PsumWidth];
-    assign acc_sum[32*lane+:32] = acc_prev[32*lane+:32] + 32'(partial);
-  end
-
-  always_ff @(posedge clk_i) begin
-    write_sum_q <= acc_sum;
-    old_sum_q   <= write_sum_q;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Output buffer
-  // ---------------------------------------------------------------------------
-  logic [OutPtrWidth-1:0] out_wr_ptr_q;
-  logic [OutPtrWidth-1:0] out_rd_ptr_q;
-  logic [OutCntWidth-1:0] out_count_q;
-  logic                   out_shown_q;
-  logic                   out_read;
-
-  function automatic logic [OutPtrWidth-1:0] next_out_ptr(logic [OutPtrWidth-1:0] ptr);
-    if (ptr == OutPtrWidth'(OutDepth - 1)) begin
-      return '0;
-    end
-    return ptr + 1'b1;
-  endfunction
-
-  assign sum_valid_o = out_shown_q;
-  assign sum_pop     = out_shown_q && sum_ready_i;
-  assign out_read    = (out_count_q != '0) && (!out_shown_q || sum_ready_i);
-
-  cgn_ram_1r1w #(
-    .Width(SumWidth),
-    .Depth(OutDepth)
-  ) u_out_ram (
-    .clk_i    (clk_i),
-    .rd_en_i  (out_read),
-    .rd_addr_i(out_rd_ptr_q),
-    .rd_data_o(sum_o),
-    .wr_en_i  (out_push),
-    .wr_addr_i(out_wr_ptr_q),
-    .wr_data_i(write_sum_q)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_wr_ptr_q <= '0;
-      out_rd_ptr_q <= '0;
-      out_count_q  <= '0;
-      out_shown_q  <= 1'b0;
-    end else begin
-      if (out_push) begin
-        out_wr_ptr_q <= next_out_ptr(out_wr_ptr_q);
-      end
-      if (out_read) begin
-        out_rd_ptr_q <= next_out_ptr(out_rd_ptr_q);
-      end
-      case ({
-        out_push, out_read
-      })
-        2'b10:   out_count_q <= out_count_q + 1'b1;
-        2'b01:   out_count_q <= out_count_q - 1'b1;
-        default: out_count_q <= out_count_q;
-      endcase
-      if (out_read) begin
-        out_shown_q <= 1'b1;
-      end else if (sum_pop) begin
-        out_shown_q <= 1'b0;
-      end
-    end
-  end
+  // Every group runs the same control, so group 0 speaks for all of them
+  assign sum_valid_o = group_sum_valid[0];
+  assign sum_pop     = sum_valid_o && sum_ready_i;
+  assign write_valid = group_write_valid[0];
 
   // ---------------------------------------------------------------------------
   // Idle
@@ -419,7 +316,7 @@ module cgn_mxu
       flight_q <= '0;
     end else begin
       case ({
-        admit, write_valid_q
+        admit, write_valid
       })
         2'b10:   flight_q <= flight_q + 1'b1;
         2'b01:   flight_q <= flight_q - 1'b1;
@@ -437,6 +334,8 @@ module cgn_mxu
   initial begin
     assert (AccDepth == (1 << AccAddrWidth))
     else $fatal(1, "cgn_mxu accumulator depth must be a power of two");
+    assert (Dim % GroupLanes == 0)
+    else $fatal(1, "cgn_mxu array size must be a multiple of the lane group");
   end
 
   a_pass_stable :
@@ -468,11 +367,15 @@ module cgn_mxu
   assert property (@(posedge clk_i) !rst_ni || (reserved_q <= OutCntWidth'(OutDepth)));
 
   a_out_bound :
-  assert property (@(posedge clk_i) !rst_ni || (out_count_q <= reserved_q));
+  assert property (@(posedge clk_i) !rst_ni || (group_count[0] <= reserved_q));
 
-  a_out_not_full_on_push :
-  assert property (@(posedge clk_i)
-    !rst_ni || !out_push || (out_count_q < OutCntWidth'(OutDepth)) || out_read);
+  for (genvar group = 1; group < Groups; group++) begin : g_group_check
+    a_group_in_step :
+    assert property (@(posedge clk_i) !rst_ni || (
+      (group_sum_valid[group] == group_sum_valid[0])
+      && (group_write_valid[group] == group_write_valid[0])
+      && (group_count[group] == group_count[0])));
+  end
 
   a_load_free_bank :
   assert property (@(posedge clk_i) !rst_ni || !row_take || !bank_full_q[load_bank_q]);

@@ -318,9 +318,9 @@ module tb_cgn_mxu_env
     if (!rst_ni) begin
       fwd_write_hits <= 0;
       fwd_old_hits   <= 0;
-    end else if (u_dut.read_tag.valid && !u_dut.read_tag.first) begin
-      fwd_write_hits <= fwd_write_hits + int'(u_dut.fwd_write);
-      fwd_old_hits   <= fwd_old_hits + int'(u_dut.fwd_old);
+    end else if (u_dut.g_group[0].u_acc.read_tag_q.valid && !u_dut.g_group[0].u_acc.read_tag_q.first) begin
+      fwd_write_hits <= fwd_write_hits + int'(u_dut.g_group[0].u_acc.fwd_write);
+      fwd_old_hits   <= fwd_old_hits + int'(u_dut.g_group[0].u_acc.fwd_old);
     end
   end
 
