@@ -3,13 +3,14 @@
 # gen_logadd.py
 # Generates the decoder log-add interpolation tables
 # =============================================================================
-"""Write the two log-add tables of the decoder lane.
+"""Write the two tables of the decoder log-add, cgn_beam_logadd.
 
 The search table (cgn_beam_logadd_table.sv) holds T[j] = floor(65536 * ln(1 + exp(-j / 32)) + 0.5)
 for j in 0..383 and T[384] = 0, in Q5.16. The softmax table (cgn_beam_softmax_table.sv) holds
 U[j] = floor(8192 * ln(1 + exp(-j / 32)) + 0.5) for j in 0..255 and U[256] = 0, in Q5.13. Each module
 returns the entry and the step to the next entry for an index, so the log-add can interpolate with one
-small multiply.
+small multiply. The port widths follow from the fraction width F and the entry count as the log-add
+derives them: F value bits, F - 6 step bits and ceil(log2(entries)) index bits.
 """
 
 import math
@@ -20,20 +21,24 @@ import sys
 ROM_LIMIT = 4096
 
 
+# Entries per nat, as a shift
+STEP_SHIFT = 5
+
+
 class Table:
-    def __init__(self, module, scale, entries, index_bits, value_bits, slope_bits, block_entries):
+    def __init__(self, module, fraction, entries, block_entries):
         self.module = module
-        self.scale = scale
+        self.scale = 1 << fraction
         self.entries = entries
-        self.index_bits = index_bits
-        self.value_bits = value_bits
-        self.slope_bits = slope_bits
+        self.index_bits = (entries - 1).bit_length()
+        self.value_bits = fraction
+        self.slope_bits = fraction - STEP_SHIFT - 1
         self.block_entries = block_entries
 
     def entry(self, index):
         if index >= self.entries:
             return 0
-        return math.floor(self.scale * math.log1p(math.exp(-index / 32)) + 0.5)
+        return math.floor(self.scale * math.log1p(math.exp(-index / (1 << STEP_SHIFT))) + 0.5)
 
     def slope(self, index):
         return self.entry(index) - self.entry(index + 1)
@@ -45,8 +50,8 @@ class Table:
         assert all(0 <= self.slope(i) < (1 << self.slope_bits) for i in range(self.entries))
 
 
-SEARCH = Table("cgn_beam_logadd_table", 65536, 384, 9, 16, 10, 128)
-SOFTMAX = Table("cgn_beam_softmax_table", 8192, 256, 8, 13, 7, 256)
+SEARCH = Table("cgn_beam_logadd_table", 16, 384, 128)
+SOFTMAX = Table("cgn_beam_softmax_table", 13, 256, 256)
 
 
 def render(table):
@@ -110,7 +115,9 @@ def render(table):
 def main() -> int:
     root = pathlib.Path(__file__).resolve().parent.parent
     assert SEARCH.entry(0) == 45426 and SEARCH.slope(0) == 1016
+    assert SEARCH.index_bits == 9 and SEARCH.slope_bits == 10
     assert SOFTMAX.entry(0) == 5678
+    assert SOFTMAX.index_bits == 8 and SOFTMAX.slope_bits == 7
     for table in (SEARCH, SOFTMAX):
         table.check()
         (root / "rtl" / "beam" / f"{table.module}.sv").write_text(render(table))

@@ -119,7 +119,11 @@ module cgn_beam_softmax
   assign partial[0] = class_logit(rd_data_i, 0);
 
   for (genvar step = 0; step < ChainSteps; step++) begin : g_chain
-    cgn_beam_softmax_logadd u_logadd (
+    cgn_beam_logadd #(
+        .value_t      (logp_t),
+        .FractionWidth(LogpFraction),
+        .TableEntries (LogpTableEntries)
+    ) u_logadd (
         .clk_i   (clk_i),
         .enable_i(1'b1),
         .a_i     (partial[step]),
