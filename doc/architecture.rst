@@ -183,12 +183,12 @@ Each lane takes the head's Q5.10 logits, computes log-probabilities in Q5.13 wit
 runs a prefix beam search of run-time width 1 to 32 whose scores are held in Q5.16. The wider scores and a log-add
 table that spans 12 nats keep the fixed-point search within a near-tie of a float64 search on basecaller-like
 output. For each survivor in rank order it generates five candidates. Two candidates of one frame can share a prefix
-only when one survivor is another extended by one base, so this case is found when survivors form and folded into
-one candidate in the generator, ahead of the queue. The queue then takes one candidate per cycle and inserts it in
-score order with one compare against every entry and a shift. It merges a candidate whose hash matches an entry,
-which after the fold happens only on a hash collision, and stalls for it. One word of back-pointers is written per
-frame. After the last frame the trace unit walks the back-pointers from the best survivor, one step per cycle, and
-writes the bases, qualities and move table.
+only when one survivor is another extended by one base. The generator finds such pairs by hash for each survivor as
+it is issued and folds them into one candidate, ahead of the queue. The queue then takes one candidate per cycle and
+inserts it in score order with one compare against every entry and a shift. It merges a candidate whose hash matches
+an entry, which after the fold happens only on a hash collision, and stalls for it. One word of back-pointers is
+written per frame. After the last frame the trace unit walks the back-pointers from the best survivor, one step per
+cycle, and writes the bases, qualities and move table.
 
 6 Model Slots
 =============

@@ -55,15 +55,18 @@ module cgn_beam_search
   class_t                            slot_q;
   vec_t                              y_q;
 
-  cgn_beam_entry_t                   surv           [Depth];
+  cgn_beam_entry_t                   surv            [Depth];
   cgn_beam_entry_t                   surv_sel;
   count_t                            count_q;
-  logic            [      Depth-1:0] match_q        [Depth];
+  logic            [      Depth-1:0] surv_valid_q;
 
-  score_t                            fold_base_q    [Depth];
-  rank_t                             fold_parent_q  [Depth];
-  logic            [      Depth-1:0] fold_ok_q;
-  logic            [ NumClasses-1:0] fold_drop_q    [Depth];
+  // Fold pairs of the selected survivor
+  logic            [      Depth-1:0] parent_match;
+  logic            [      Depth-1:0] child_match;
+  logic            [      Depth-1:0] same_last;
+  rank_t                             fold_parent;
+  logic            [ NumClasses-1:0] fold_drop;
+  score_t                            fold_base;
 
   logic                              stall;
   logic                              issue;
@@ -78,6 +81,11 @@ module cgn_beam_search
   rank_t                             a_rank_q;
   class_t                            a_slot_q;
   cgn_beam_entry_t                   a_surv_q;
+  logic            [      Depth-1:0] a_pick_pb_q;
+  logic            [      Depth-1:0] a_pick_score_q;
+  rank_t                             a_fold_parent_q;
+  logic                              a_fold_ok_q;
+  logic            [ NumClasses-1:0] a_fold_drop_q;
 
   logic                              b_valid;
   cgn_beam_entry_t                   b_entry;
@@ -199,27 +207,18 @@ module cgn_beam_search
   end
 
   // ---------------------------------------------------------------------------
-  // Survivors and parent prefixes
+  // Survivors
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q <= '0;
-      for (int q = 0; q < Depth; q++) begin
-        match_q[q] <= '0;
-      end
+      count_q      <= '0;
+      surv_valid_q <= '0;
     end else if (start_i && state_q == SearchIdle) begin
-      count_q <= count_t'(1);
-      for (int q = 0; q < Depth; q++) begin
-        match_q[q] <= '0;
-      end
+      count_q      <= count_t'(1);
+      surv_valid_q <= Depth'(1);
     end else if (form) begin
-      count_q <= count_t'($countones(valid_i));
-      for (int q = 0; q < Depth; q++) begin
-        for (int p = 0; p < Depth; p++) begin
-          match_q[q][p] <= valid_i[q] && valid_i[p] && (entry_i[q].last != '0) &&
-              key_equal(entry_i[p].hash, entry_i[q].parent_hash);
-        end
-      end
+      count_q      <= count_t'($countones(valid_i));
+      surv_valid_q <= valid_i;
     end
   end
 
@@ -255,31 +254,6 @@ module cgn_beam_search
     assign surv[q] = entry_q;
   end
 
-  // Fold sources, stable from the second cycle of a frame on
-  always_ff @(posedge clk_i) begin
-    for (int q = 0; q < Depth; q++) begin
-      score_t                  base;
-      rank_t                   parent;
-      logic   [NumClasses-1:0] drop;
-      base   = '0;
-      parent = '0;
-      drop   = '0;
-      for (int p = 0; p < Depth; p++) begin
-        if (match_q[q][p]) begin
-          base   = base | ((surv[p].last == surv[q].last) ? surv[p].pb : surv[p].score);
-          parent = parent | rank_t'(p);
-        end
-        if (match_q[p][q]) begin
-          drop[surv[p].last] = 1'b1;
-        end
-      end
-      fold_base_q[q]   <= base;
-      fold_parent_q[q] <= parent;
-      fold_ok_q[q]     <= (match_q[q] != '0);
-      fold_drop_q[q]   <= drop;
-    end
-  end
-
   // The last slot of a frame travels as a token even when its candidate is dropped,
   // so the frame period does not depend on which candidates were dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -299,13 +273,33 @@ module cgn_beam_search
   end
 
   // ---------------------------------------------------------------------------
-  // Stage A: survivor select
+  // Stage A: survivor select and fold pairs
   // ---------------------------------------------------------------------------
   always_comb begin
     surv_sel = '0;
     for (int q = 0; q < Depth; q++) begin
       if (rank_q == rank_t'(q)) begin
         surv_sel = surv_sel | surv[q];
+      end
+    end
+  end
+
+  // Pairs are found for the survivor being issued only. This needs 2 x MaxBeam
+  // hash compares in place of MaxBeam squared when the survivors form.
+  always_comb begin
+    fold_parent = '0;
+    fold_drop   = '0;
+    for (int p = 0; p < Depth; p++) begin
+      parent_match[p] = surv_valid_q[p] && (surv_sel.last != '0) &&
+          key_equal(surv[p].hash, surv_sel.parent_hash);
+      child_match[p] = surv_valid_q[p] && (surv[p].last != '0) &&
+          key_equal(surv_sel.hash, surv[p].parent_hash);
+      same_last[p] = (surv[p].last == surv_sel.last);
+      if (parent_match[p]) begin
+        fold_parent = fold_parent | rank_t'(p);
+      end
+      if (child_match[p]) begin
+        fold_drop[surv[p].last] = 1'b1;
       end
     end
   end
@@ -320,20 +314,39 @@ module cgn_beam_search
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      a_rank_q <= rank_q;
-      a_slot_q <= slot_q;
-      a_surv_q <= surv_sel;
+      a_rank_q        <= rank_q;
+      a_slot_q        <= slot_q;
+      a_surv_q        <= surv_sel;
+      a_pick_pb_q     <= parent_match & same_last;
+      a_pick_score_q  <= parent_match & ~same_last;
+      a_fold_parent_q <= fold_parent;
+      a_fold_ok_q     <= (parent_match != '0);
+      a_fold_drop_q   <= fold_drop;
     end
   end
 
   // ---------------------------------------------------------------------------
   // Stage B: candidate values
   // ---------------------------------------------------------------------------
+  // Survivors hold still for the whole frame, so the fold base is read from
+  // them again here through the picks registered in stage A
+  always_comb begin
+    fold_base = '0;
+    for (int p = 0; p < Depth; p++) begin
+      if (a_pick_pb_q[p]) begin
+        fold_base = fold_base | surv[p].pb;
+      end
+      if (a_pick_score_q[p]) begin
+        fold_base = fold_base | surv[p].score;
+      end
+    end
+  end
+
   always_comb begin
     b_entry        = a_surv_q;
     b_entry.parent = a_rank_q;
     b_fold         = ScoreZero;
-    b_alt_parent   = fold_parent_q[a_rank_q];
+    b_alt_parent   = a_fold_parent_q;
     b_alt_emit     = a_surv_q.last;
     b_valid        = a_valid_q;
     if (a_slot_q == '0) begin
@@ -341,8 +354,8 @@ module cgn_beam_search
       b_entry.pnb = (a_surv_q.last != '0) ?
           add_score(a_surv_q.pnb, class_logp(y_q, a_surv_q.last)) : ScoreZero;
       b_entry.emit = '0;
-      if (fold_ok_q[a_rank_q]) begin
-        b_fold = add_score(fold_base_q[a_rank_q], class_logp(y_q, a_surv_q.last));
+      if (a_fold_ok_q) begin
+        b_fold = add_score(fold_base, class_logp(y_q, a_surv_q.last));
       end
     end else begin
       b_entry.hash = hash_extend(a_surv_q.hash, a_slot_q, HashWidth);
@@ -352,7 +365,7 @@ module cgn_beam_search
       b_entry.pnb = add_score((a_slot_q == a_surv_q.last) ? a_surv_q.pb : a_surv_q.score,
                               class_logp(y_q, a_slot_q));
       b_entry.emit = a_slot_q;
-      if (fold_drop_q[a_rank_q][a_slot_q]) begin
+      if (a_fold_drop_q[a_slot_q]) begin
         b_valid = 1'b0;
       end
     end
@@ -486,10 +499,8 @@ module cgn_beam_search
     else $fatal(1, "cgn_beam_search: HashWidth out of range");
   end
 
-  for (genvar q = 0; q < Depth; q++) begin : g_assert_match
-    a_one_parent :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(match_q[q]));
-  end
+  a_one_parent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> $onehot0(parent_match));
 
   a_count_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
