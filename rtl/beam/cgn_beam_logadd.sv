@@ -37,7 +37,6 @@ module cgn_beam_logadd
 
   localparam value_t Zero = value_t'({1'b1, {(Width - 1) {1'b0}}});
   localparam value_t Max = value_t'({1'b0, {(Width - 1) {1'b1}}});
-  localparam wide_t TotalMin = wide_t'(Zero);
   localparam wide_t TotalMax = wide_t'(Max);
 
   logic signed [           Width:0] a_minus_b;
@@ -112,12 +111,12 @@ module cgn_beam_logadd
   assign correction = product[RemainderWidth+:SlopeWidth];
   assign total = wide_t'(high_q) + wide_t'({1'b0, value_q}) - wide_t'({1'b0, correction});
 
+  // The correction never exceeds the entry, so the sum is never below the high
+  // input and only the upper bound is clamped
   always_ff @(posedge clk_i) begin
     if (enable_i) begin
       if (bypass_q) begin
         sum_q <= high_q;
-      end else if (total < TotalMin) begin
-        sum_q <= Zero;
       end else if (total > TotalMax) begin
         sum_q <= Max;
       end else begin
