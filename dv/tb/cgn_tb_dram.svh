@@ -16,6 +16,10 @@ class cgn_tb_dram;
   int unsigned fixed_latency = 200;
   bit          interleave    = 1;
 
+  // Stretches of ready or valid held low, started per channel with this chance in 1,000 cycles
+  int unsigned stall_permille = 0;
+  int unsigned stall_max      = 0;
+
   localparam int unsigned MaxReads = 16;
   localparam int unsigned MaxWrites = 8;
   localparam int unsigned NumIds = 16;
@@ -26,6 +30,7 @@ class cgn_tb_dram;
     bit              on_read;
     bit              on_write;
     logic [1:0]      resp;
+    int              hits;
   } err_range_t;
 
   err_range_t err_ranges[$];
@@ -46,12 +51,37 @@ class cgn_tb_dram;
     int unsigned     len;
     int unsigned     beat;
     logic [1:0]      resp;
+    logic [7:0]      status;
   } wr_burst_t;
 
   typedef struct {
     logic [1:0]      resp;
     longint unsigned ready_at;
+    longint unsigned addr;
+    logic [7:0]      status;
   } b_entry_t;
+
+  // Write responses, with byte 4 of the first beat (the status of a completion entry)
+  typedef struct {
+    longint unsigned cycle;
+    axi_id_t         id;
+    longint unsigned addr;
+    logic [1:0]      resp;
+    logic [7:0]      status;
+  } b_rec_t;
+
+  typedef struct {
+    longint unsigned lo;
+    longint unsigned hi;
+  } window_t;
+
+  typedef enum int {
+    StallAr = 0,
+    StallAw = 1,
+    StallW  = 2,
+    StallR  = 3,
+    StallB  = 4
+  } stall_e;
 
   typedef struct {
     longint unsigned cycle;
@@ -59,6 +89,7 @@ class cgn_tb_dram;
     longint unsigned addr;
     int unsigned     len;
     bit              write;
+    longint unsigned valid_cycle;
   } ax_rec_t;
 
   rd_burst_t       rd_q            [NumIds] [$];
@@ -79,6 +110,8 @@ class cgn_tb_dram;
   cgn_axi_ax_t     ar_prev;
   cgn_axi_ax_t     aw_prev;
   cgn_axi_w_t      w_prev;
+  longint unsigned ar_since;
+  longint unsigned aw_since;
 
   // Logs and statistics
   ax_rec_t         ax_log          [     $];
@@ -87,6 +120,23 @@ class cgn_tb_dram;
   longint unsigned write_beats;
   int unsigned     protocol_errors;
   int unsigned     reset_cycles;
+  int unsigned     rd_peak;
+  int unsigned     wr_peak;
+  int unsigned     stall_left      [5];
+  longint unsigned stall_cycles    [5];
+
+  // Address windows per ID, checked on every burst while check_windows is set
+  bit              check_windows;
+  window_t         windows         [NumIds] [$];
+
+  // Write response log
+  bit              b_log_enable;
+  b_rec_t          b_log           [     $];
+
+  // Completion bursts allowed by the ring room, checked while check_cq_room is set
+  bit              check_cq_room;
+  longint unsigned cq_aw_count;
+  longint unsigned cq_limit;
 
   function new();
     reset_state();
@@ -99,15 +149,51 @@ class cgn_tb_dram;
     fixed_mode = on;
   endfunction
 
+  // hits limits the beats that fail; a negative count fails every beat in the range.
   function void add_error(longint unsigned lo, longint unsigned bytes, bit on_read, bit on_write,
-                          logic [1:0] resp);
+                          logic [1:0] resp, int hits = -1);
     err_range_t range;
     range.lo       = lo;
     range.hi       = lo + bytes;
     range.on_read  = on_read;
     range.on_write = on_write;
     range.resp     = resp;
+    range.hits     = hits;
     err_ranges.push_back(range);
+  endfunction
+
+  // Beats that an error range has still to fail, summed over every limited range
+  function int unsigned errors_armed();
+    int unsigned left = 0;
+    foreach (err_ranges[i]) if (err_ranges[i].hits > 0) left += 32'(err_ranges[i].hits);
+    return left;
+  endfunction
+
+  function void add_window(int unsigned id, longint unsigned lo, longint unsigned bytes);
+    windows[id].push_back('{lo, lo + bytes});
+  endfunction
+
+  function void remove_window(int unsigned id, longint unsigned lo);
+    foreach (windows[id][i]) begin
+      if (windows[id][i].lo == lo) begin
+        windows[id].delete(i);
+        return;
+      end
+    end
+  endfunction
+
+  function void clear_windows();
+    foreach (windows[i]) windows[i].delete();
+  endfunction
+
+  function void check_window(cgn_axi_ax_t ax, string channel);
+    longint unsigned first = longint'(ax.addr);
+    longint unsigned last = first + (longint'(ax.len) + 1) * 64'(BeatBytes);
+    foreach (windows[ax.id][i]) begin
+      if (first >= windows[ax.id][i].lo && last <= windows[ax.id][i].hi) return;
+    end
+    protocol_error($sformatf("%s ID %0d burst at %h, %0d beats, outside every window of its ID",
+                             channel, ax.id, first, ax.len + 1));
   endfunction
 
   function void clear_errors();
@@ -117,7 +203,8 @@ class cgn_tb_dram;
   function logic [1:0] beat_resp(longint unsigned addr, bit write);
     foreach (err_ranges[i]) begin
       if (addr + 64'(BeatBytes) > err_ranges[i].lo && addr < err_ranges[i].hi &&
-          (write ? err_ranges[i].on_write : err_ranges[i].on_read)) begin
+          (write ? err_ranges[i].on_write : err_ranges[i].on_read) && err_ranges[i].hits != 0) begin
+        if (err_ranges[i].hits > 0) err_ranges[i].hits--;
         return err_ranges[i].resp;
       end
     end
@@ -138,6 +225,18 @@ class cgn_tb_dram;
     ar_held        = 0;
     aw_held        = 0;
     w_held         = 0;
+    stall_left     = '{default: 0};
+  endfunction
+
+  function void draw_stalls();
+    for (int c = 0; c < 5; c++) begin
+      if (stall_left[c] > 0) begin
+        stall_left[c]--;
+        stall_cycles[c]++;
+      end else if (stall_permille > 0 && $urandom_range(999, 0) < stall_permille) begin
+        stall_left[c] = $urandom_range(stall_max, 1);
+      end
+    end
   endfunction
 
   function int unsigned latency();
@@ -188,7 +287,9 @@ class cgn_tb_dram;
   function void accept_ar(cgn_axi_ax_t ar, longint unsigned now);
     rd_burst_t burst;
     check_ax(ar, "AR");
+    if (check_windows) check_window(ar, "AR");
     rd_outstanding++;
+    if (rd_outstanding > rd_peak) rd_peak = rd_outstanding;
     if (rd_outstanding > MaxReads) begin
       protocol_error($sformatf("%0d reads outstanding", rd_outstanding));
     end
@@ -197,23 +298,33 @@ class cgn_tb_dram;
     burst.beat     = 0;
     burst.ready_at = now + 64'(latency());
     rd_q[ar.id].push_back(burst);
-    if (log_enable) ax_log.push_back('{now, ar.id, longint'(ar.addr), 32'(ar.len), 1'b0});
+    if (log_enable) ax_log.push_back('{now, ar.id, longint'(ar.addr), 32'(ar.len), 1'b0, ar_since});
   endfunction
 
   function void accept_aw(cgn_axi_ax_t aw, longint unsigned now);
     wr_burst_t burst;
     check_ax(aw, "AW");
+    if (check_windows) check_window(aw, "AW");
+    if (aw.id == AxiIdCpl) begin
+      cq_aw_count++;
+      if (check_cq_room && cq_aw_count > cq_limit) begin
+        protocol_error($sformatf("completion write %0d at %h with room for %0d", cq_aw_count,
+                                 aw.addr, cq_limit));
+      end
+    end
     wr_outstanding++;
+    if (wr_outstanding > wr_peak) wr_peak = wr_outstanding;
     if (wr_outstanding > MaxWrites) begin
       protocol_error($sformatf("%0d writes outstanding", wr_outstanding));
     end
     burst.id   = aw.id;
     burst.addr = longint'(aw.addr);
     burst.len  = 32'(aw.len);
-    burst.beat = 0;
-    burst.resp = AxiRespOkay;
+    burst.beat   = 0;
+    burst.resp   = AxiRespOkay;
+    burst.status = '0;
     aw_q.push_back(burst);
-    if (log_enable) ax_log.push_back('{now, aw.id, longint'(aw.addr), 32'(aw.len), 1'b1});
+    if (log_enable) ax_log.push_back('{now, aw.id, longint'(aw.addr), 32'(aw.len), 1'b1, aw_since});
     while (w_early.size() > 0 && aw_q.size() > 0) begin
       write_beat(w_early.pop_front(), now);
     end
@@ -225,6 +336,7 @@ class cgn_tb_dram;
     b_entry_t              entry;
     addr = aw_q[0].addr + longint'(aw_q[0].beat) * 64'(BeatBytes);
     resp = beat_resp(addr, 1'b1);
+    if (aw_q[0].beat == 0) aw_q[0].status = w.data[39:32];
     if (resp == AxiRespOkay) cgn_dram_write_beat(addr, w.data, w.strb);
     else aw_q[0].resp = resp;
     write_beats++;
@@ -240,6 +352,8 @@ class cgn_tb_dram;
     if (aw_q[0].beat == aw_q[0].len) begin
       entry.resp     = aw_q[0].resp;
       entry.ready_at = now + 64'(latency());
+      entry.addr     = aw_q[0].addr;
+      entry.status   = aw_q[0].status;
       b_q[aw_q[0].id].push_back(entry);
       void'(aw_q.pop_front());
     end else begin
@@ -301,6 +415,8 @@ class cgn_tb_dram;
     reset_cycles = 0;
 
     // Held channels
+    if (req.ar_valid && !ar_held) ar_since = now;
+    if (req.aw_valid && !aw_held) aw_since = now;
     if (ar_held && (!req.ar_valid || req.ar != ar_prev)) protocol_error("AR changed before ready");
     if (aw_held && (!req.aw_valid || req.aw != aw_prev)) protocol_error("AW changed before ready");
     if (w_held && (!req.w_valid || req.w != w_prev)) protocol_error("W changed before ready");
@@ -330,20 +446,26 @@ class cgn_tb_dram;
     end
 
     if (rsp.b_valid && req.b_ready) begin
+      if (b_log_enable) begin
+        b_log.push_back('{now, axi_id_t'(b_id), b_q[b_id][0].addr, b_q[b_id][0].resp,
+                          b_q[b_id][0].status});
+      end
       void'(b_q[b_id].pop_front());
       wr_outstanding--;
       b_id        = -1;
       rsp.b_valid = 1'b0;
     end
 
+    draw_stalls();
+
     // Next read beat
-    if (!rsp.r_valid && draw_valid()) begin
+    if (!rsp.r_valid && stall_left[StallR] == 0 && draw_valid()) begin
       if (r_id < 0) r_id = pick_read(now + 1);
       if (r_id >= 0 && rd_q[r_id][0].ready_at <= now + 1) drive_r(r_id);
     end
 
     // Next write response
-    if (!rsp.b_valid && draw_valid()) begin
+    if (!rsp.b_valid && stall_left[StallB] == 0 && draw_valid()) begin
       b_id = pick_write(now + 1);
       if (b_id >= 0) begin
         rsp.b.id    = axi_id_t'(b_id);
@@ -352,9 +474,9 @@ class cgn_tb_dram;
       end
     end
 
-    rsp.ar_ready = draw_ready();
-    rsp.aw_ready = draw_ready();
-    rsp.w_ready  = draw_ready();
+    rsp.ar_ready = draw_ready() && stall_left[StallAr] == 0;
+    rsp.aw_ready = draw_ready() && stall_left[StallAw] == 0;
+    rsp.w_ready  = draw_ready() && stall_left[StallW] == 0;
   endfunction
 
   function bit idle();

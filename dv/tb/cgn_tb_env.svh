@@ -283,6 +283,9 @@ class cgn_tb_env;
       "reg_race":    test_reg_race();
       "ring_regs":   test_ring_regs();
       "cmd_refused": test_cmd_refused();
+      "axi_stress":  test_axi_stress();
+      "soak":        test_soak();
+      "err_timing":  test_err_timing();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -292,5 +295,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_corner.svh"
   `include "cgn_tb_tests_churn.svh"
   `include "cgn_tb_tests_regs.svh"
+  `include "cgn_tb_tests_stress.svh"
 
 endclass

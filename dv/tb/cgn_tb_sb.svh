@@ -138,8 +138,11 @@ class cgn_tb_sb;
     end else begin
       expected = '0;
     end
-    expected.tag                 = chunk.desc.tag;
-    expected.slot                = chunk.desc.slot;
+    // A DESC completion carries only its status and phase.
+    if (chunk.expect_status != StatusDesc) begin
+      expected.tag  = chunk.desc.tag;
+      expected.slot = chunk.desc.slot;
+    end
     expected.status              = 8'(chunk.expect_status);
     expected.flags[CplFlagPhase] = phase;
 
@@ -176,7 +179,7 @@ class cgn_tb_sb;
     if (cpl.status == 8'(StatusOk) && chunk.handle >= 0) begin
       int mismatches = cgn_model_check_result(chunk.handle, chunk.desc.result_addr);
       tb_check(mismatches == 0, $sformatf("%s: %0d result area mismatches", where, mismatches));
-    end else if (chunk.expect_status inside {StatusSlot, StatusParam}) begin
+    end else if (chunk.expect_status inside {StatusSlot, StatusParam, StatusDesc}) begin
       int unsigned bad = check_result_area_untouched(chunk.desc.result_addr);
       tb_check(bad == 0, $sformatf("%s: %0d result beats written for a rejected chunk", where, bad
                ));
