@@ -137,6 +137,10 @@ class cgn_tb_dram;
   bit              check_cq_room;
   longint unsigned cq_aw_count;
   longint unsigned cq_limit;
+  longint unsigned cq_b_ok;
+
+  // Last cycle with no transaction outstanding or offered
+  longint unsigned last_quiet;
 
   function new();
     reset_state();
@@ -446,6 +450,7 @@ class cgn_tb_dram;
     end
 
     if (rsp.b_valid && req.b_ready) begin
+      if (b_id == int'(AxiIdCpl) && b_q[b_id][0].resp == AxiRespOkay) cq_b_ok++;
       if (b_log_enable) begin
         b_log.push_back('{now, axi_id_t'(b_id), b_q[b_id][0].addr, b_q[b_id][0].resp,
                           b_q[b_id][0].status});
@@ -456,6 +461,7 @@ class cgn_tb_dram;
       rsp.b_valid = 1'b0;
     end
 
+    if (idle() && !req.ar_valid && !req.aw_valid && !req.w_valid) last_quiet = now;
     draw_stalls();
 
     // Next read beat

@@ -20,6 +20,8 @@ longint unsigned consumed;
 int unsigned     interrupts;
 int unsigned     event_reads;
 int unsigned     ring_passes;
+longint unsigned posted;
+int unsigned     idle_reads;
 
 // -----------------------------------------------------------------------------
 // Address windows
@@ -72,6 +74,9 @@ task automatic stress_setup();
   dram.b_log_enable  = 1;
   dram.b_log.delete();
   dram.cq_aw_count   = 0;
+  dram.cq_b_ok       = 0;
+  posted             = 0;
+  idle_reads         = 0;
   dram.cq_limit      = host.cq_size - 1;
   dram.check_cq_room = 1;
   consumed           = 0;
@@ -95,8 +100,9 @@ task automatic stress_teardown();
           "peaks %0d reads and %0d writes outstanding, stalls AR %0d AW %0d W %0d R %0d B %0d cycles",
           dram.rd_peak, dram.wr_peak, dram.stall_cycles[0], dram.stall_cycles[1],
           dram.stall_cycles[2], dram.stall_cycles[3], dram.stall_cycles[4]));
-  tb_info($sformatf("%0d interrupts served, %0d checked EVENTS reads, %0d completion ring passes",
-                    interrupts, event_reads, ring_passes));
+  tb_info($sformatf(
+          "%0d interrupts served, %0d checked EVENTS reads, %0d completion ring passes, %0d idle reads",
+          interrupts, event_reads, ring_passes, idle_reads));
   tb_check(dram.protocol_errors == 0, $sformatf("%0d AXI rule violations", dram.protocol_errors));
 endtask
 
@@ -106,6 +112,8 @@ task automatic stress_rings(int unsigned sq_entries, int unsigned cq_entries);
   wait_idle(200000);
   host.setup_rings(SqBase, sq_entries, CqBase, cq_entries);
   dram.cq_aw_count = 0;
+  dram.cq_b_ok     = 0;
+  posted           = 0;
   dram.cq_limit    = cq_entries - 1;
   consumed         = 0;
   stress_ring_windows();
@@ -145,6 +153,27 @@ task automatic stress_submit(cgn_desc_t desc, output cgn_tb_chunk chunk,
   end
   chunk = stress_expect(desc, forced, bus);
   host.post(desc);
+  posted++;
+endtask
+
+// Several descriptors behind one doorbell, as many as the ring has room for
+task automatic stress_submit_batch(cgn_desc_t descs[$]);
+  cgn_tb_chunk chunk;
+  int unsigned next = 0;
+  while (next < descs.size()) begin
+    while (host.sq_full()) begin
+      stress_wait(poll_interval);
+      host.refresh_sq_head();
+    end
+    while (next < descs.size() && !host.sq_full()) begin
+      chunk = stress_expect(descs[next]);
+      cgn_dram_write_beat(host.sq_base + 64'(32 * host.sq_tail), descs[next], '1);
+      host.sq_tail = (host.sq_tail + 1) % host.sq_size;
+      posted++;
+      next++;
+    end
+    host.wr(RegSqTail, host.sq_tail);
+  end
 endtask
 
 function int unsigned stress_length(int unsigned slot);
@@ -291,6 +320,26 @@ task automatic stress_toggle_enable();
   stress_read_events(events);
 endtask
 
+// STATUS.IDLE may be read as set only if the AXI port was quiet during the read and every chunk
+// dispatched before it had its completion written.
+task automatic stress_check_idle();
+  logic     [31:0] head;
+  logic     [31:0] status;
+  longint unsigned issued;
+  longint unsigned dispatched;
+  host.rd(RegSqHead, head);
+  dispatched = posted - 64'((host.sq_tail + host.sq_size - 32'(head[15:0])) % host.sq_size);
+  issued     = vif.cycle;
+  host.rd(RegStatus, status);
+  if (!status[0]) return;
+  idle_reads++;
+  tb_check(dram.last_quiet + 4 >= issued, $sformatf(
+           "STATUS.IDLE set with AXI traffic from cycle %0d to %0d", dram.last_quiet, vif.cycle));
+  tb_check(dram.cq_b_ok >= dispatched, $sformatf(
+           "STATUS.IDLE set with %0d chunks dispatched and %0d completions written", dispatched,
+           dram.cq_b_ok));
+endtask
+
 // An interrupt-driven host reads completions only after irq_o, so a lost event hangs the drain.
 task automatic stress_service();
   logic [31:0] events;
@@ -326,11 +375,64 @@ endtask
 // -----------------------------------------------------------------------------
 // soak
 // -----------------------------------------------------------------------------
+// Rejected descriptors complete without the data path, so they carry both rings of the largest size
+// past their wrap, with real chunks placed on either side of it.
+task automatic stress_max_ring(int unsigned size);
+  int unsigned     total = size + 24;
+  int unsigned     min_latency = dram.min_latency;
+  int unsigned     max_latency = dram.max_latency;
+  int unsigned     stall_permille = dram.stall_permille;
+  bit              irq_saved = irq_host;
+  cgn_tb_chunk     chunk;
+  cgn_desc_t       desc;
+  longint unsigned started = vif.cycle;
+
+  dram.min_latency    = 1;
+  dram.max_latency    = 8;
+  dram.stall_permille = 0;
+  irq_host            = 0;
+  stress_rings(size, size);
+  for (int unsigned i = 0; i < total; i++) begin
+    bit real_chunk = (i < 2) || (i + 6 >= size && i < size + 6);
+    if (real_chunk) begin
+      desc = make_desc(i % 3, $urandom_range(64, 1), 0);
+    end else begin
+      desc             = '0;
+      desc.tag         = {12'hFED, 20'(i)};
+      desc.samples     = 16'd1;
+      desc.flags       = 8'h80;
+      desc.result_addr = ResultBase + 64'h10;
+    end
+    while (host.sq_full()) begin
+      stress_wait(poll_interval);
+      host.refresh_sq_head();
+    end
+    chunk = stress_expect(desc);
+    cgn_dram_write_beat(host.sq_base + 64'(32 * host.sq_tail), desc, '1);
+    host.sq_tail = (host.sq_tail + 1) % host.sq_size;
+    posted++;
+    if (real_chunk || i % 256 == 255 || i + 1 == total) host.wr(RegSqTail, host.sq_tail);
+    if (i % 256 == 255) stress_service();
+  end
+  stress_drain();
+  tb_check(host.cq_phase == 1'b0 && host.cq_head == 24, $sformatf(
+           "completion ring at index %0d, phase %0d after %0d entries of a ring of %0d", host.cq_head,
+           host.cq_phase, total, size));
+  tb_info($sformatf("%0d entries through rings of %0d in %0d cycles", total, size,
+                    vif.cycle - started));
+  sb.free_all();
+  dram.min_latency    = min_latency;
+  dram.max_latency    = max_latency;
+  dram.stall_permille = stall_permille;
+  irq_host            = irq_saved;
+endtask
+
 task automatic test_soak();
-  int unsigned        sq_sizes [6] = '{2, 2, 3, 7, 32768, 4};
-  int unsigned        cq_sizes [6] = '{2, 3, 2, 5, 32768, 16};
-  int unsigned        widths   [6] = '{8, 1, 32, 4, 16, 8};
-  int unsigned        per_phase = 12;
+  int unsigned        sq_sizes [7] = '{2, 2, 3, 7, 32768, 4, 64};
+  int unsigned        cq_sizes [7] = '{2, 3, 2, 5, 32768, 16, 2};
+  int unsigned        widths   [7] = '{8, 1, 32, 4, 16, 8, 1};
+  int unsigned        per_phase = 16;
+  cgn_desc_t          batch    [$];
   cgn_tb_chunk        chunk;
   cgn_desc_t          desc;
   logic        [31:0] events;
@@ -356,21 +458,33 @@ task automatic test_soak();
     set_shadow(widths[p], (p == 3) ? 300 : 1);
     tb_info($sformatf("phase %0d: rings %0d and %0d, width %0d", p, sq_sizes[p], cq_sizes[p],
                       widths[p]));
-    for (int unsigned i = 0; i < per_phase; i++) begin
+    // The last phase fills the context table behind a full completion ring.
+    if (sq_sizes[p] > 16) sleep_until = vif.cycle + 60000;
+    for (int unsigned i = 0; i < ((sq_sizes[p] > 16) ? 2 * per_phase : per_phase); i++) begin
       int unsigned roll = $urandom_range(99, 0);
       int unsigned slot = $urandom_range(2, 0);
       if (roll < 5) desc = make_desc(3, 100, 0);
       else if (roll < 10) desc = make_desc(slot, max_samples(slot) + 1, 0);
       else desc = make_desc(slot, stress_length(slot), $urandom_range(4, 0));
-      stress_submit(desc, chunk);
+      batch.push_back(desc);
+      if ($urandom_range(2, 0) != 0) begin
+        if (batch.size() == 1) stress_submit(desc, chunk);
+        else stress_submit_batch(batch);
+        batch.delete();
+      end
 
       // Host stops reading completions, so the ring fills behind it
       if ($urandom_range(5, 0) == 0) sleep_until = vif.cycle + 64'($urandom_range(20000, 2000));
       if ($urandom_range(7, 0) == 0) stress_toggle_enable();
+      if ($urandom_range(3, 0) == 0) stress_check_idle();
       stress_wait($urandom_range(3000, 1));
     end
+    if (batch.size() > 0) stress_submit_batch(batch);
+    batch.delete();
     stress_drain();
+    stress_check_idle();
   end
+  stress_max_ring(32768);
 
   // Idle interrupt after the last clear
   host.wait_cycles(2000);
@@ -410,6 +524,7 @@ task automatic test_axi_stress();
   cgn_tb_chunk        chunk;
   bit                 slot_done;
   logic        [31:0] data;
+  longint unsigned    faulted[$];
   void'($value$plusargs("chunks=%d", chunks));
 
   // Long latencies with every ready high, so the outstanding limits fill
@@ -445,12 +560,35 @@ task automatic test_axi_stress();
   fork
     stress_slot_traffic(slot_done);
   join_none
+  dram.ax_log.delete();
+  dram.log_enable = 1;
   for (int unsigned i = 0; i < chunks; i++) begin
-    stress_submit(make_desc(i % 2, stress_length(i % 2), i % 5), chunk);
+    cgn_desc_t desc = make_desc(i % 2, stress_length(i % 2), i % 5);
+    int unsigned roll = $urandom_range(5, 0);
+    stress_submit(desc, chunk);
+
+    // Single-beat faults on this chunk's own sample read or first move beat
+    if (roll == 0 && chunk.expect_status == StatusOk) begin
+      dram.add_error(desc.sample_addr + 64'(32 * $urandom_range((2 * desc.samples - 1) / 32, 0)), 32,
+                     1, 0, AxiRespSlverr, 1);
+      chunk.expect_bus = 1;
+      faulted.push_back(desc.result_addr);
+    end else if (roll == 1 && chunk.expect_status == StatusOk) begin
+      dram.add_error(desc.result_addr + 64'(ResultMoveOffset), 32, 0, 1, AxiRespDecerr, 1);
+      chunk.expect_bus = 1;
+      faulted.push_back(desc.result_addr);
+    end
     stress_wait($urandom_range(4000, 1));
   end
   stress_drain();
   while (!slot_done) stress_wait(256);
+  foreach (faulted[i]) begin
+    int unsigned late = writes_after_error(faulted[i]);
+    tb_check(late == 0, $sformatf("%0d result writes at %h after its error response", late,
+                                  faulted[i]));
+  end
+  dram.log_enable = 0;
+  dram.ax_log.delete();
 
   // Every boundary at once: small rings, a host that stops reading, interrupts and long stalls
   stress_rings(4, 3);
@@ -486,13 +624,18 @@ function int unsigned row_groups(cgn_layer_t layer);
   return kernel;
 endfunction
 
+function cgn_layer_t program_layer(int unsigned slot, int unsigned index);
+  bit [255:0] beat;
+  cgn_dram_read_beat(model_addr(slot) + 64'(ModelLayerOffset) + 64'(32 * index), beat);
+  return cgn_layer_t'(beat);
+endfunction
+
 function cgn_layer_t final_layer(int unsigned slot);
   bit             [255:0] beat;
   cgn_model_hdr_t         header;
   cgn_dram_read_beat(model_addr(slot), beat);
   header = beat;
-  cgn_dram_read_beat(model_addr(slot) + 64'(ModelLayerOffset) + 64'(32 * (header.layers - 1)), beat);
-  return cgn_layer_t'(beat);
+  return program_layer(slot, 32'(header.layers) - 1);
 endfunction
 
 function longint unsigned slot_weight_addr(int unsigned slot);
@@ -554,6 +697,7 @@ task automatic test_err_timing();
   cgn_load_result_e        result;
   bit                      load_done;
   int unsigned             fail_index;
+  int unsigned             desc_error = 2;
 
   dram.min_latency = 20;
   dram.max_latency = 300;
@@ -574,12 +718,13 @@ task automatic test_err_timing();
   stress_drain();
   tb_check(dram.errors_armed() == 0, "descriptor read error never hit");
 
-  // DECERR on the third of four descriptors behind one doorbell
+  // DECERR on one of four descriptors behind one doorbell
+  void'($value$plusargs("desc_error=%d", desc_error));
   for (int unsigned i = 0; i < 4; i++) descs.push_back(make_desc(i % 2, 40 + 30 * i, 0));
-  dram.add_error(host.sq_base + 64'(32 * ((host.sq_tail + 2) % host.sq_size)), 32, 1, 0,
+  dram.add_error(host.sq_base + 64'(32 * ((host.sq_tail + desc_error) % host.sq_size)), 32, 1, 0,
                  AxiRespDecerr, 1);
   foreach (descs[i]) begin
-    chunk = stress_expect(descs[i], (i == 2) ? StatusDesc : StatusOk);
+    chunk = stress_expect(descs[i], (i == desc_error) ? StatusDesc : StatusOk);
     cgn_dram_write_beat(host.sq_base + 64'(32 * host.sq_tail), descs[i], '1);
     host.sq_tail = (host.sq_tail + 1) % host.sq_size;
   end
@@ -602,6 +747,22 @@ task automatic test_err_timing();
   stress_submit(make_desc(1, 120, 0), chunk);
   stress_drain();
   tb_check(dram.errors_armed() == 0, "parameter read error never hit");
+
+  // The same on the first layer, whose tile and parameters are fetched while the chunk before runs
+  dram.add_error(slot_weight_addr(1) + longint'(program_layer(1, 0).tile_off), 32, 1, 0,
+                 AxiRespSlverr, 1);
+  stress_submit(make_desc(0, max_samples(0), 0), chunk);
+  stress_submit(make_desc(1, max_samples(1), 0), victim, StatusOk, 1);
+  stress_submit(make_desc(0, 200, 0), chunk);
+  stress_drain();
+  tb_check(dram.errors_armed() == 0, "first-layer weight read error never hit");
+  dram.add_error(slot_weight_addr(1) + longint'(program_layer(1, 0).param_off), 32, 1, 0,
+                 AxiRespDecerr, 1);
+  stress_submit(make_desc(0, max_samples(0), 0), chunk);
+  stress_submit(make_desc(1, 400, 0), victim, StatusOk, 1);
+  stress_submit(make_desc(0, 200, 0), chunk);
+  stress_drain();
+  tb_check(dram.errors_armed() == 0, "first-layer parameter read error never hit");
 
   // Sample error on the last beat of a full chunk while a LOAD on slot 2 fails on its last beat
   if (!build_net(2, 0, seed + 2)) tb_fail("cannot build network kind 0 for slot 2");
