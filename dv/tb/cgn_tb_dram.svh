@@ -16,6 +16,9 @@ class cgn_tb_dram;
   int unsigned fixed_latency = 200;
   bit          interleave    = 1;
 
+  // Order of responses across IDs: 0 random, 1 newest burst first, 2 lowest ID first, 3 highest ID first
+  int unsigned pick_mode     = 0;
+
   // Stretches of ready or valid held low, started per channel with this chance in 1,000 cycles
   int unsigned stall_permille = 0;
   int unsigned stall_max      = 0;
@@ -43,6 +46,7 @@ class cgn_tb_dram;
     int unsigned     len;
     int unsigned     beat;
     longint unsigned ready_at;
+    longint unsigned order;
   } rd_burst_t;
 
   typedef struct {
@@ -59,6 +63,7 @@ class cgn_tb_dram;
     longint unsigned ready_at;
     longint unsigned addr;
     logic [7:0]      status;
+    longint unsigned order;
   } b_entry_t;
 
   // Write responses, with byte 4 of the first beat (the status of a completion entry)
@@ -120,6 +125,7 @@ class cgn_tb_dram;
   longint unsigned write_beats;
   int unsigned     protocol_errors;
   int unsigned     reset_cycles;
+  longint unsigned accepted;
   int unsigned     rd_peak;
   int unsigned     wr_peak;
   int unsigned     stall_left      [5];
@@ -301,6 +307,7 @@ class cgn_tb_dram;
     burst.len      = 32'(ar.len);
     burst.beat     = 0;
     burst.ready_at = now + 64'(latency());
+    burst.order    = accepted++;
     rd_q[ar.id].push_back(burst);
     if (log_enable) ax_log.push_back('{now, ar.id, longint'(ar.addr), 32'(ar.len), 1'b0, ar_since});
   endfunction
@@ -358,6 +365,7 @@ class cgn_tb_dram;
       entry.ready_at = now + 64'(latency());
       entry.addr     = aw_q[0].addr;
       entry.status   = aw_q[0].status;
+      entry.order    = accepted++;
       b_q[aw_q[0].id].push_back(entry);
       void'(aw_q.pop_front());
     end else begin
@@ -373,22 +381,43 @@ class cgn_tb_dram;
   // ---------------------------------------------------------------------------
   // Response selection
   // ---------------------------------------------------------------------------
-  function int pick_read(longint unsigned now);
-    int candidates[$];
-    for (int id = 0; id < NumIds; id++) begin
-      if (rd_q[id].size() > 0 && rd_q[id][0].ready_at <= now) candidates.push_back(id);
-    end
+  function int pick_id(int candidates[$], longint unsigned orders[$]);
+    int best;
     if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size()-1, 0)];
+    case (pick_mode)
+      1: begin
+        best = 0;
+        foreach (orders[i]) if (orders[i] > orders[best]) best = i;
+        return candidates[best];
+      end
+      2:       return candidates[0];
+      3:       return candidates[$];
+      default: return candidates[$urandom_range(candidates.size()-1, 0)];
+    endcase
+  endfunction
+
+  function int pick_read(longint unsigned now);
+    int              candidates[$];
+    longint unsigned orders    [$];
+    for (int id = 0; id < NumIds; id++) begin
+      if (rd_q[id].size() > 0 && rd_q[id][0].ready_at <= now) begin
+        candidates.push_back(id);
+        orders.push_back(rd_q[id][0].order);
+      end
+    end
+    return pick_id(candidates, orders);
   endfunction
 
   function int pick_write(longint unsigned now);
-    int candidates[$];
+    int              candidates[$];
+    longint unsigned orders    [$];
     for (int id = 0; id < NumIds; id++) begin
-      if (b_q[id].size() > 0 && b_q[id][0].ready_at <= now) candidates.push_back(id);
+      if (b_q[id].size() > 0 && b_q[id][0].ready_at <= now) begin
+        candidates.push_back(id);
+        orders.push_back(b_q[id][0].order);
+      end
     end
-    if (candidates.size() == 0) return -1;
-    return candidates[$urandom_range(candidates.size()-1, 0)];
+    return pick_id(candidates, orders);
   endfunction
 
   function void drive_r(int id);

@@ -145,12 +145,23 @@ function cgn_tb_chunk stress_expect(cgn_desc_t desc, cgn_status_e forced = Statu
   return chunk;
 endfunction
 
+// Entries below SQ_HEAD are free for software to reuse, so they are overwritten with descriptors
+// that would fail every check.
+function void stress_scribble();
+  cgn_desc_t junk = '1;
+  if (host.sq_size > 64) return;
+  for (int unsigned i = host.sq_tail; i != host.sq_head_seen; i = (i + 1) % host.sq_size) begin
+    cgn_dram_write_beat(host.sq_base + 64'(32 * i), junk, '1);
+  end
+endfunction
+
 task automatic stress_submit(cgn_desc_t desc, output cgn_tb_chunk chunk,
                              input cgn_status_e forced = StatusOk, input bit bus = 0);
   while (host.sq_full()) begin
     stress_wait(poll_interval);
     host.refresh_sq_head();
   end
+  stress_scribble();
   chunk = stress_expect(desc, forced, bus);
   host.post(desc);
   posted++;
@@ -165,6 +176,7 @@ task automatic stress_submit_batch(cgn_desc_t descs[$]);
       stress_wait(poll_interval);
       host.refresh_sq_head();
     end
+    stress_scribble();
     while (next < descs.size() && !host.sq_full()) begin
       chunk = stress_expect(descs[next]);
       cgn_dram_write_beat(host.sq_base + 64'(32 * host.sq_tail), descs[next], '1);
@@ -320,6 +332,25 @@ task automatic stress_toggle_enable();
   stress_read_events(events);
 endtask
 
+// Each slot holds one reference for every chunk dispatched on it whose completion is not yet
+// written. Valid only while nothing is dispatched or completed, that is idle or halted.
+task automatic stress_check_refs(string when);
+  logic [31:0] head;
+  logic [31:0] data;
+  int unsigned held[4] = '{default: 0};
+  int unsigned waiting;
+  host.rd(RegSqHead, head);
+  waiting = (host.sq_tail + host.sq_size - 32'(head[15:0])) % host.sq_size;
+  for (int unsigned i = 0; i + waiting < sb.pending.size(); i++) begin
+    if (sb.pending[i].expect_status == StatusOk) held[sb.pending[i].desc.slot]++;
+  end
+  for (int unsigned s = 0; s < cfg.NumSlots; s++) begin
+    host.slot_status(s, data);
+    tb_check(32'(data[12:8]) == held[s], $sformatf("slot %0d holds %0d references %s, expected %0d",
+                                                 s, data[12:8], when, held[s]));
+  end
+endtask
+
 // STATUS.IDLE may be read as set only if the AXI port was quiet during the read and every chunk
 // dispatched before it had its completion written.
 task automatic stress_check_idle();
@@ -338,6 +369,21 @@ task automatic stress_check_idle();
   tb_check(dram.cq_b_ok >= dispatched, $sformatf(
            "STATUS.IDLE set with %0d chunks dispatched and %0d completions written", dispatched,
            dram.cq_b_ok));
+endtask
+
+// Clearing ENABLE stops dispatch while completions go on. A dispatch already under way when the
+// write lands may still move SQ_HEAD, so the head is taken 64 cycles later.
+task automatic stress_pause_dispatch();
+  logic [31:0] first;
+  logic [31:0] last;
+  host.enable(0);
+  host.wait_cycles(64);
+  host.rd(RegSqHead, first);
+  stress_wait($urandom_range(5000, 500));
+  host.rd(RegSqHead, last);
+  tb_check(first[15:0] == last[15:0], $sformatf("SQ_HEAD moved from %0d to %0d with ENABLE clear",
+                                                first[15:0], last[15:0]));
+  host.enable(1);
 endtask
 
 // An interrupt-driven host reads completions only after irq_o, so a lost event hangs the drain.
@@ -477,12 +523,20 @@ task automatic test_soak();
       if ($urandom_range(5, 0) == 0) sleep_until = vif.cycle + 64'($urandom_range(20000, 2000));
       if ($urandom_range(7, 0) == 0) stress_toggle_enable();
       if ($urandom_range(3, 0) == 0) stress_check_idle();
+      if ($urandom_range(7, 0) == 0) stress_pause_dispatch();
       stress_wait($urandom_range(3000, 1));
     end
     if (batch.size() > 0) stress_submit_batch(batch);
     batch.delete();
     stress_drain();
     stress_check_idle();
+
+    // The host sees an entry when its data lands, and the reference goes at its write response.
+    for (int unsigned waited = 0; dram.cq_b_ok < posted && waited < 20000; waited += 16) begin
+      host.wait_cycles(16);
+    end
+    host.wait_cycles(16);
+    stress_check_refs("after the drain");
   end
   stress_max_ring(32768);
 
@@ -527,7 +581,9 @@ task automatic test_axi_stress();
   longint unsigned    faulted[$];
   void'($value$plusargs("chunks=%d", chunks));
 
-  // Long latencies with every ready high, so the outstanding limits fill
+  // Long latencies with every ready high, so the outstanding limits fill. The newest burst is
+  // answered first, so early requests wait longest.
+  dram.pick_mode     = 1;
   dram.min_latency   = 400;
   dram.max_latency   = 1200;
   dram.ready_percent = 100;
@@ -565,6 +621,7 @@ task automatic test_axi_stress();
   for (int unsigned i = 0; i < chunks; i++) begin
     cgn_desc_t desc = make_desc(i % 2, stress_length(i % 2), i % 5);
     int unsigned roll = $urandom_range(5, 0);
+    dram.pick_mode = i % 4;
     stress_submit(desc, chunk);
 
     // Single-beat faults on this chunk's own sample read or first move beat
@@ -591,6 +648,7 @@ task automatic test_axi_stress();
   dram.ax_log.delete();
 
   // Every boundary at once: small rings, a host that stops reading, interrupts and long stalls
+  dram.pick_mode = 0;
   stress_rings(4, 3);
   stress_enable_events(CplEvents);
   irq_host = 1;
@@ -826,6 +884,7 @@ task automatic test_err_timing();
   for (int attempt = 0; attempt < 2; attempt++) begin
     wait_halted();
     host.expect_reg(RegCqErrIndex, fail_index, 32'hFFFF, "CQ_ERR_INDEX");
+    stress_check_refs("while halted");
     stress_read_events(events);
     tb_check(events[EvFatal] && vif.irq, $sformatf("EVENTS %h, irq_o %0d after the failed write",
                                                    events, vif.irq));
