@@ -86,6 +86,14 @@ Test                    Build            Scope
 ``ring_regs``           small            Ring register writes while enabled and while disabled but not idle,
                                          refused with no effect on registers or DRAM, then accepted when idle
 ``cmd_refused``         small            CMD_REFUSED and SLOT_REFUSED after RANGE, BUSY and REFUSED results
+``axi_stress``          small            DRAM latencies up to 1,500 cycles, ready and valid held low for long
+                                         stretches on every channel, responses in four orders, faults on single
+                                         beats, slot commands in flight, a full completion ring, reset with
+                                         bursts open
+``soak``                small            Chunks on three slots through seven ring-size pairs from 2 to 32,768,
+                                         an interrupt-driven host that stops reading, both rings wrapped at
+                                         32,768
+``err_timing``          small            Every error of the Interface Specification at its worst moment
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -133,7 +141,56 @@ Test                  Stimulus and expected result
 ``dw_stride_reject``  kind 8 must end VERIFY with PROGRAM, leave the slot LOADING and unverified and refuse
                       ACTIVATE. A chunk for the slot completes with SLOT. After ERASE the stride-1 chain (kind 7)
                       loads, verifies and runs a chunk.
+``axi_stress``        Chunks of kinds 0 and 1 (or 5) in three phases. First every ready is high and each
+                      response takes 400 to 1,200 cycles, newest burst first. Then ready and valid are drawn at
+                      50 % with stretches of up to 2,000 cycles held low on each of AR, AW, W, R and B, the
+                      response order across IDs changes every chunk (random, newest first, lowest ID first,
+                      highest ID first), and one chunk in three gets an error on one sample beat or on its first
+                      move beat, which must give BUS. Meanwhile a LOAD of slot 3 is aborted by ERASE and must end
+                      ABORTED, and the slot is then loaded, verified, activated and retired. The third phase
+                      repeats this with rings of 4 and 3 entries and an interrupt-driven host that stops reading
+                      for up to 30,000 cycles. Finally the block is reset while write bursts are open and a full
+                      run follows on fresh DRAM contents.
+``soak``              Twelve chunks per phase (24 in the last) of mixed lengths and widths on slots 0 to 2, with
+                      some for the empty slot 3 (SLOT) and some above the slot's limit (PARAM), through ring
+                      sizes (2, 2), (2, 3), (3, 2), (7, 5), (32,768, 32,768), (4, 16) and (64, 2). Descriptors
+                      are posted singly or several to a doorbell, and entries below SQ_HEAD are overwritten with
+                      failing descriptors. The host reads completions only after irq_o, sleeps for up to 20,000
+                      cycles, clears ENABLE for up to 5,000 cycles (SQ_HEAD must not move) and clears EVENT_EN
+                      (irq_o must fall). The last phase fills the context table behind a full completion ring.
+                      Then 32,792 descriptors, all but 14 failing PARAM, carry both rings of 32,768 entries past
+                      their wrap, and the completion ring must end at index 24 with phase 0.
+``err_timing``        A descriptor read error on a descriptor fetched alone, and DECERR on the third of four
+                      descriptors behind one doorbell, each giving DESC at that ring position only. SLVERR on the
+                      last beat of the final layer's last tile, DECERR on the final layer's parameters, and both
+                      again on the first layer, whose tile and parameters are fetched while the chunk before
+                      runs. Each fault hits the only chunk of slot 1 in flight between chunks of slot 0, which
+                      must complete OK. SLVERR on the last sample beat of a full chunk while a LOAD fails on the
+                      last beat of its image (BUS, slot LOADING, SLOT_DONE). SLVERR on the last move beat of a
+                      chunk at width 32 while the other lane runs. DECERR twice on a completion write at the
+                      wrap index while both lanes run and the ring fills. Faults hit one beat each, and every
+                      one must have been taken.
 ====================  ==========================================================================================
+
+The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
+write response within 64 cycles, and a W1C write to take effect between its issue and its response.
+
+=====================  ==========================================================================================
+Check                  Rule
+=====================  ==========================================================================================
+Address windows        Every burst lies in an area of its ID: the rings (0, 10), a chunk's samples (1) and
+                       result area (8, 9) from posting to completion, a slot's images (2, 3, 4). A chunk
+                       expected to fail before its lane opens no result window.
+Ring room              The block writes at most CQ_SIZE - 1 completions beyond those the host has consumed.
+Event flags            COMPLETION, ERROR and FATAL read as set after a completion write response that raises
+                       them came after their last clear, and as clear when none came since that clear began.
+irq_o                  High at an EVENTS read only if an enabled flag is set, and high whenever one is.
+STATUS.IDLE            Read as set only if the AXI port was quiet during the read and every chunk dispatched
+                       before it has its completion written.
+References             While idle or halted, a slot holds one reference for each chunk dispatched on it
+                       whose completion is not yet written.
+Late writes            No result write is issued after an error response on that chunk's result area.
+=====================  ==========================================================================================
 
 2.3 Test networks
 -----------------
@@ -280,8 +337,10 @@ irq_o follows the enabled flags                      ``regs``, ``smoke``        
 FATAL raised on a failed completion write            ``regs``, ``cpl_error``      ``cp_reg_fatal``
 ENABLE 0 to 1 clears HALTED                          ``regs``, ``cpl_error``      ``cp_reg_halt_cleared``
 Ring registers refused unless disabled and idle      ``ring_regs``                none
-RANGE, BUSY and REFUSED count in CMD_REFUSED        ``cmd_refused``              none
+RANGE, BUSY and REFUSED count in CMD_REFUSED         ``cmd_refused``              none
 Clearing ENABLE stops dispatch                       ``regs``, ``cmd``            ``cp_reg_disable``
+Clearing ENABLE under load keeps SQ_HEAD             ``soak``                     none
+No flag lost or spurious under load                  ``soak``, ``axi_stress``     none
 ===================================================  ===========================  ===================================
 
 4.2 Rings and completions
@@ -300,9 +359,12 @@ Completion written with each status                  ``cmd``, ``reject``        
 Floor flag in the completion                         ``mad_floor``                ``cp_cmd_floor_flag``
 Phase toggles when CQ_TAIL wraps                     ``cmd``                      ``cp_cmd_phase_zero``
 SQ_HEAD wraps to zero                                ``cmd``                      ``cp_cmd_sq_wrap``
-No completion written while the ring is full         ``cmd``                      ``cp_cmd_cq_full``
+No completion written while the ring is full         ``cmd``, ``soak``            ``cp_cmd_cq_full``
+SQ_HEAD and CQ_TAIL wrap at 32,768 entries           ``soak``                     none
+STATUS.IDLE only with nothing in flight              ``soak``                     none
 Halt on a failed completion write                    ``cmd``, ``cpl_error``       ``cp_cmd_halt``
 Retry of the same completion after the halt          ``cmd``, ``cpl_error``       ``cp_cmd_halt_retry``
+Retry failing again at the wrap index                ``err_timing``               none
 Chunks in flight complete after ENABLE is cleared    ``cmd``                      ``cp_cmd_disable_in_flight``
 Context table full stops fetch                       ``cmd``                      ``cp_cmd_context_full``
 Dispatch waits for the normalizer                    ``cmd``                      ``cp_cmd_chunk_stall``
@@ -324,6 +386,10 @@ A chunk reads only its own slot's weight image       ``slot_churn``             
 Bus error on a chunk's traffic gives status BUS      ``cmd``, ``bus_error``       ``cp_cmd_chunk_bus_error``,
                                                                                   ``cp_dma_chunk_bus_error``
 Sample read error reaches the normalizer             ``sig``, ``bus_error``       ``cp_sig_sample_error``
+DESC completion at the failed descriptor only        ``err_timing``               ``cp_cmd_status_desc``
+Fault on a fetch made while the chunk before runs    ``err_timing``               none
+No result write after its error response             ``err_timing``               none
+Bursts stay in the areas of their chunk or slot      ``soak``, ``axi_stress``     none
 Result write error ends the lane's writes            ``trace``                    ``cp_trace_write_error``
 Snapshot at dispatch, COMMIT in the same cycle       ``random``                   ``cp_reg_commit``
 ===================================================  ===========================  ===================================
@@ -377,6 +443,8 @@ SLVERR or DECERR on a read                           ``dma``                    
 SLVERR or DECERR on a write                          ``dma``                      ``cp_dma_write_error``
 Write data held under backpressure                   ``dma``                      ``cp_dma_w_stall``
 Completion write ahead of result writes              ``dma``                      ``cp_dma_cpl_with_results``
+Long held-low stretches, four response orders        ``axi_stress``               none
+Error on the last beat of a burst                    ``err_timing``               none
 Lanes' result writes take turns                      ``dma``, ``lanes``           ``cp_dma_results_both_lanes``
 ===================================================  ===========================  ===================================
 
@@ -501,8 +569,9 @@ Logit bank freed                                     ``trace``                  
 --------------------------
 
 Reset (Interface Specification section 10) is checked by the ``reset`` test, which resets the block with chunks and
-AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents, and by ``reg_race``, which resets it
-during a LOAD and writes a register in the first cycle after reset. The ``dma``, ``seq`` and ``sig``
+AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents, by ``reg_race``, which resets it
+during a LOAD and writes a register in the first cycle after reset, and by ``axi_stress``, which resets it with
+write bursts open under DRAM stalls. The ``dma``, ``seq`` and ``sig``
 unit testbenches also reset their unit in mid-traffic. The performance targets of Interface Specification section 12 are measured by the ``perf`` and
 ``slot_swap`` tests and by the beam unit testbench, which compares each frame period exactly. These are measured
 values, not cover points, and each test fails when its limit is missed.

@@ -179,11 +179,11 @@ class cgn_tb_dram;
     return left;
   endfunction
 
-  function void add_window(int unsigned id, longint unsigned lo, longint unsigned bytes);
+  function void add_window(axi_id_t id, longint unsigned lo, longint unsigned bytes);
     windows[id].push_back('{lo, lo + bytes});
   endfunction
 
-  function void remove_window(int unsigned id, longint unsigned lo);
+  function void remove_window(axi_id_t id, longint unsigned lo);
     foreach (windows[id][i]) begin
       if (windows[id][i].lo == lo) begin
         windows[id].delete(i);

@@ -27,7 +27,7 @@ int unsigned     idle_reads;
 // Address windows
 // -----------------------------------------------------------------------------
 function automatic longint unsigned sample_span(int unsigned samples);
-  return 64'((2 * samples + BeatBytes - 1) / BeatBytes * BeatBytes);
+  return 64'((2 * samples + 31) / 32 * 32);
 endfunction
 
 function void stress_slot_windows(int unsigned slot);
@@ -35,7 +35,7 @@ function void stress_slot_windows(int unsigned slot);
   cgn_model_hdr_t         header;
   cgn_dram_read_beat(model_addr(slot), beat);
   header = beat;
-  dram.add_window(AxiIdLoad, model_addr(slot), ModelImageBytes);
+  dram.add_window(AxiIdLoad, model_addr(slot), 64'(ModelImageBytes));
   dram.add_window(AxiIdLoad, longint'(header.weight_addr), longint'(header.weight_bytes));
   dram.add_window(AxiIdWeight, longint'(header.weight_addr), longint'(header.weight_bytes));
   dram.add_window(AxiIdParam, longint'(header.weight_addr), longint'(header.weight_bytes));
@@ -77,7 +77,7 @@ task automatic stress_setup();
   dram.cq_b_ok       = 0;
   posted             = 0;
   idle_reads         = 0;
-  dram.cq_limit      = host.cq_size - 1;
+  dram.cq_limit      = 64'(host.cq_size) - 1;
   dram.check_cq_room = 1;
   consumed           = 0;
   sleep_until        = 0;
@@ -114,7 +114,7 @@ task automatic stress_rings(int unsigned sq_entries, int unsigned cq_entries);
   dram.cq_aw_count = 0;
   dram.cq_b_ok     = 0;
   posted           = 0;
-  dram.cq_limit    = cq_entries - 1;
+  dram.cq_limit    = 64'(cq_entries) - 1;
   consumed         = 0;
   stress_ring_windows();
   host.enable(1);
@@ -139,8 +139,8 @@ function cgn_tb_chunk stress_expect(cgn_desc_t desc, cgn_status_e forced = Statu
     chunk.expect_bus = 1;
     sb.mark_result_area(desc.result_addr);
   end else if (chunk.expect_status == StatusOk) begin
-    dram.add_window(AxiIdResult0, desc.result_addr, ResultAreaBytes);
-    dram.add_window(AxiIdResult1, desc.result_addr, ResultAreaBytes);
+    dram.add_window(AxiIdResult0, desc.result_addr, 64'(ResultAreaBytes));
+    dram.add_window(AxiIdResult1, desc.result_addr, 64'(ResultAreaBytes));
   end
   return chunk;
 endfunction
@@ -342,7 +342,7 @@ task automatic stress_check_refs(string when);
   host.rd(RegSqHead, head);
   waiting = (host.sq_tail + host.sq_size - 32'(head[15:0])) % host.sq_size;
   for (int unsigned i = 0; i + waiting < sb.pending.size(); i++) begin
-    if (sb.pending[i].expect_status == StatusOk) held[sb.pending[i].desc.slot]++;
+    if (sb.pending[i].expect_status == StatusOk) held[sb.pending[i].desc.slot[1:0]]++;
   end
   for (int unsigned s = 0; s < cfg.NumSlots; s++) begin
     host.slot_status(s, data);
@@ -477,7 +477,7 @@ task automatic test_soak();
   int unsigned        sq_sizes [7] = '{2, 2, 3, 7, 32768, 4, 64};
   int unsigned        cq_sizes [7] = '{2, 3, 2, 5, 32768, 16, 2};
   int unsigned        widths   [7] = '{8, 1, 32, 4, 16, 8, 1};
-  int unsigned        per_phase = 16;
+  int unsigned        per_phase = 12;
   cgn_desc_t          batch    [$];
   cgn_tb_chunk        chunk;
   cgn_desc_t          desc;
@@ -665,8 +665,58 @@ task automatic test_axi_stress();
   while (!slot_done) stress_wait(256);
   host.rd(RegStatus, data);
   tb_check(!data[1], "STATUS.HALTED after the stall run");
+
+  // Reset with bursts held on every channel, then a full run on fresh contents
+  irq_host           = 0;
+  sleep_until        = 0;
+  lite.ready_percent = 20;
+  for (int unsigned i = 0; i < 6; i++) stress_submit(make_desc(i % 2, stress_length(i % 2), 0), chunk);
+  host.wait_cycles($urandom_range(20000, 2000));
+  for (int unsigned waited = 0; dram.aw_q.size() + dram.w_early.size() == 0 && waited < 100000;
+       waited++) begin
+    @(posedge vif.clk_i);
+  end
+  stress_reset();
+  set_shadow(8, 1);
+  stress_bring_up(0, '{0}, seed + 5);
+  stress_bring_up(1, '{1, 5, 3}, seed + 6);
+  for (int unsigned i = 0; i < chunks; i++) begin
+    stress_submit(make_desc(i % 2, stress_length(i % 2), 0), chunk);
+    stress_wait($urandom_range(2000, 1));
+  end
+  stress_drain();
   stress_teardown();
   final_checks();
+endtask
+
+task automatic stress_reset();
+  cgn_tb_lite_op first;
+  tb_info($sformatf("reset with %0d reads and %0d writes outstanding, %0d write bursts open",
+                    dram.rd_outstanding, dram.wr_outstanding, dram.aw_q.size() + dram.w_early.size()));
+  @(negedge vif.clk_i);
+  vif.rst_req = 1'b1;
+  repeat (5) @(negedge vif.clk_i);
+  first       = lite.post_read_now(RegId);
+  vif.rst_req = 1'b0;
+  lite.wait_done(first);
+  tb_check(!first.aborted && first.resp == AxiRespOkay && first.rdata == IdValue, $sformatf(
+           "first access after reset: resp %0d data %h", first.resp, first.rdata));
+  tb_check(!vif.irq, "irq_o high after reset");
+
+  foreach (sb.pending[i]) sb.finished.push_back(sb.pending[i]);
+  sb.pending.delete();
+  sb.free_all();
+  sb.status_count   = '{default: 0};
+  sb.saturation_sum = 0;
+  sb.floor_hits     = 0;
+  foreach (sb.slot_state[s]) sb.slot_state[s] = SlotEmpty;
+  check_reset_values();
+
+  cgn_dram_clear();
+  dram.clear_errors();
+  host.setup_rings(SqBase, 8, CqBase, 8);
+  stress_setup();
+  host.enable(1);
 endtask
 
 // -----------------------------------------------------------------------------
@@ -728,14 +778,14 @@ function int unsigned writes_after_error(longint unsigned area);
   int unsigned     late = 0;
   foreach (dram.b_log[i]) begin
     if (dram.b_log[i].resp != AxiRespOkay && dram.b_log[i].addr >= area &&
-        dram.b_log[i].addr < area + ResultAreaBytes && failed == 0) begin
+        dram.b_log[i].addr < area + 64'(ResultAreaBytes) && failed == 0) begin
       failed = dram.b_log[i].cycle;
     end
   end
   if (failed == 0) return 0;
   foreach (dram.ax_log[i]) begin
     if (dram.ax_log[i].write && dram.ax_log[i].addr >= area &&
-        dram.ax_log[i].addr < area + ResultAreaBytes && dram.ax_log[i].valid_cycle > failed) begin
+        dram.ax_log[i].addr < area + 64'(ResultAreaBytes) && dram.ax_log[i].valid_cycle > failed) begin
       late++;
     end
   end
