@@ -159,7 +159,10 @@ Test                  Stimulus and expected result
                       cycles, clears ENABLE for up to 5,000 cycles (SQ_HEAD must not move) and clears EVENT_EN
                       (irq_o must fall). The last phase fills the context table behind a full completion ring.
                       Then 32,792 descriptors, all but 14 failing PARAM, carry both rings of 32,768 entries past
-                      their wrap, and the completion ring must end at index 24 with phase 0.
+                      their wrap, and the completion ring must end at index 24 with phase 0. Last, ten chunks at
+                      width 4 and floor 1 are dispatched, and a COMMIT of width 32 and floor 65,535 follows
+                      while they still run, which must reach only the six chunks posted after it. Sample and
+                      result areas sit at random beat offsets, so their bursts cross 4 KiB boundaries.
 ``err_timing``        A descriptor read error on a descriptor fetched alone, and DECERR on the third of four
                       descriptors behind one doorbell, each giving DESC at that ring position only. SLVERR on the
                       last beat of the final layer's last tile, DECERR on the final layer's parameters, and both
@@ -392,6 +395,7 @@ No result write after its error response             ``err_timing``             
 Bursts stay in the areas of their chunk or slot      ``soak``, ``axi_stress``     none
 Result write error ends the lane's writes            ``trace``                    ``cp_trace_write_error``
 Snapshot at dispatch, COMMIT in the same cycle       ``random``                   ``cp_reg_commit``
+COMMIT after dispatch reaches only later chunks      ``soak``                     none
 ===================================================  ===========================  ===================================
 
 4.4 Model slots

@@ -188,6 +188,21 @@ task automatic stress_submit_batch(cgn_desc_t descs[$]);
   end
 endtask
 
+// Areas moved by a random number of beats inside their strides, so that sample reads and result
+// writes cross 4 KiB boundaries at every offset
+function cgn_desc_t stress_desc(int unsigned slot, int unsigned samples, int pattern);
+  cgn_desc_t   desc;
+  int unsigned id = chunk_id++;
+  desc             = '0;
+  desc.tag         = {seed[11:0], 20'(id)};
+  desc.samples     = 16'(samples);
+  desc.slot        = 8'(slot);
+  desc.sample_addr = SampleBase + SampleStride * 64'(id % 4096) + 64'(32 * $urandom_range(191, 0));
+  desc.result_addr = ResultBase + ResultStride * 64'(id % 65536) + 64'(32 * $urandom_range(59, 0));
+  if (samples > 0) cgn_samples_build(seed * 7919 + id, pattern, samples, desc.sample_addr);
+  return desc;
+endfunction
+
 function int unsigned stress_length(int unsigned slot);
   int unsigned limit = max_samples(slot);
   int unsigned roll = $urandom_range(99, 0);
@@ -473,6 +488,27 @@ task automatic stress_max_ring(int unsigned size);
   irq_host            = irq_saved;
 endtask
 
+// Chunks below SQ_HEAD have taken their snapshot, so a COMMIT while they still wait for the
+// normalizer or a lane must not reach them.
+task automatic stress_snapshot();
+  cgn_tb_chunk chunk;
+  int unsigned hits;
+  stress_rings(32, 32);
+  set_shadow(4, 1);
+  for (int unsigned i = 0; i < 10; i++) begin
+    stress_submit(make_desc(i % 3, $urandom_range(max_samples(i % 3), max_samples(i % 3) / 2), 0),
+                  chunk);
+  end
+  host.wait_sq_drained(2000000);
+  hits = sb.floor_hits;
+  set_shadow(32, 65535);
+  for (int unsigned i = 0; i < 6; i++) begin
+    stress_submit(make_desc(i % 3, $urandom_range(max_samples(i % 3), 100), 0), chunk);
+  end
+  stress_drain();
+  tb_check(sb.floor_hits > hits, "no chunk used the MAD floor of 65,535 set by COMMIT");
+endtask
+
 task automatic test_soak();
   int unsigned        sq_sizes [7] = '{2, 2, 3, 7, 32768, 4, 64};
   int unsigned        cq_sizes [7] = '{2, 3, 2, 5, 32768, 16, 2};
@@ -511,7 +547,7 @@ task automatic test_soak();
       int unsigned slot = $urandom_range(2, 0);
       if (roll < 5) desc = make_desc(3, 100, 0);
       else if (roll < 10) desc = make_desc(slot, max_samples(slot) + 1, 0);
-      else desc = make_desc(slot, stress_length(slot), $urandom_range(4, 0));
+      else desc = stress_desc(slot, stress_length(slot), $urandom_range(4, 0));
       batch.push_back(desc);
       if ($urandom_range(2, 0) != 0) begin
         if (batch.size() == 1) stress_submit(desc, chunk);
@@ -539,6 +575,7 @@ task automatic test_soak();
     stress_check_refs("after the drain");
   end
   stress_max_ring(32768);
+  stress_snapshot();
 
   // Idle interrupt after the last clear
   host.wait_cycles(2000);
@@ -597,7 +634,7 @@ task automatic test_axi_stress();
   dram.rd_peak = 0;
   dram.wr_peak = 0;
   for (int unsigned i = 0; i < chunks; i++) begin
-    stress_submit(make_desc(i % 2, stress_length(i % 2), 0), chunk);
+    stress_submit(stress_desc(i % 2, stress_length(i % 2), 0), chunk);
   end
   stress_drain();
   tb_info($sformatf("long latency: peaks %0d reads and %0d writes outstanding", dram.rd_peak,
@@ -619,7 +656,7 @@ task automatic test_axi_stress();
   dram.ax_log.delete();
   dram.log_enable = 1;
   for (int unsigned i = 0; i < chunks; i++) begin
-    cgn_desc_t desc = make_desc(i % 2, stress_length(i % 2), i % 5);
+    cgn_desc_t desc = stress_desc(i % 2, stress_length(i % 2), i % 5);
     int unsigned roll = $urandom_range(5, 0);
     dram.pick_mode = i % 4;
     stress_submit(desc, chunk);
@@ -657,7 +694,7 @@ task automatic test_axi_stress();
     stress_slot_traffic(slot_done);
   join_none
   for (int unsigned i = 0; i < 2 * chunks; i++) begin
-    stress_submit(make_desc(i % 2, stress_length(i % 2), 0), chunk);
+    stress_submit(stress_desc(i % 2, stress_length(i % 2), 0), chunk);
     if (i % 4 == 1) sleep_until = vif.cycle + 64'($urandom_range(30000, 5000));
     stress_wait($urandom_range(2000, 1));
   end
@@ -681,7 +718,7 @@ task automatic test_axi_stress();
   stress_bring_up(0, '{0}, seed + 5);
   stress_bring_up(1, '{1, 5, 3}, seed + 6);
   for (int unsigned i = 0; i < chunks; i++) begin
-    stress_submit(make_desc(i % 2, stress_length(i % 2), 0), chunk);
+    stress_submit(stress_desc(i % 2, stress_length(i % 2), 0), chunk);
     stress_wait($urandom_range(2000, 1));
   end
   stress_drain();
