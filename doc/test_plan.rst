@@ -171,8 +171,8 @@ Test                  Stimulus and expected result
                       must complete OK. SLVERR on the last sample beat of a full chunk while a LOAD fails on the
                       last beat of its image (BUS, slot LOADING, SLOT_DONE). SLVERR on the last move beat of a
                       chunk at width 32 while the other lane runs. DECERR twice on a completion write at the
-                      wrap index while both lanes run and the ring fills. Faults hit one beat each, and every
-                      one must have been taken.
+                      wrap index while both lanes run and the ring fills, for an OK, a PARAM and a BUS
+                      completion in turn. Faults hit one beat each, and every one must have been taken.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its

@@ -17,6 +17,7 @@ logic     [31:0] event_enable;
 bit              irq_host;
 longint unsigned sleep_until;
 longint unsigned consumed;
+longint unsigned cpl_retries;
 int unsigned     interrupts;
 int unsigned     event_reads;
 int unsigned     ring_passes;
@@ -80,6 +81,7 @@ task automatic stress_setup();
   dram.cq_limit      = 64'(host.cq_size) - 1;
   dram.check_cq_room = 1;
   consumed           = 0;
+  cpl_retries        = 0;
   sleep_until        = 0;
   interrupts         = 0;
   event_reads        = 0;
@@ -116,6 +118,7 @@ task automatic stress_rings(int unsigned sq_entries, int unsigned cq_entries);
   posted           = 0;
   dram.cq_limit    = 64'(cq_entries) - 1;
   consumed         = 0;
+  cpl_retries      = 0;
   stress_ring_windows();
   host.enable(1);
 endtask
@@ -243,7 +246,7 @@ task automatic stress_consume();
   end while (found);
   if (taken == 0) return;
   consumed += 64'(taken);
-  dram.cq_limit = consumed + 64'(host.cq_size) - 1;
+  dram.cq_limit = consumed + cpl_retries + 64'(host.cq_size) - 1;
   host.wr(RegCqHead, host.cq_head);
 endtask
 
@@ -958,41 +961,52 @@ task automatic test_err_timing();
            "%0d result writes issued after the error response", writes_after_error(desc.result_addr)));
   dram.log_enable = 0;
 
-  // Completion write error at the wrap index, twice, while both lanes run and the ring fills
+  // Completion write error at the wrap index, twice, while both lanes run and the ring fills. The
+  // failing entry belongs to an OK chunk, then a PARAM chunk, then a chunk that ended BUS.
   dram.min_latency = 20;
   dram.max_latency = 300;
   set_shadow(8, 1);
   fail_index = host.cq_size - 1;
-  dram.add_error(host.cq_base + 64'(32 * fail_index), 32, 0, 1, AxiRespDecerr, 2);
-  sleep_until = vif.cycle + 20000;
-  for (int unsigned i = 0; i < 6; i++) begin
-    stress_submit(make_desc(i % 2, $urandom_range(max_samples(i % 2), 200), 0), chunk);
-  end
-  for (int attempt = 0; attempt < 2; attempt++) begin
-    wait_halted();
-    host.expect_reg(RegCqErrIndex, fail_index, 32'hFFFF, "CQ_ERR_INDEX");
-    stress_check_refs("while halted");
-    stress_read_events(events);
-    tb_check(events[EvFatal] && vif.irq, $sformatf("EVENTS %h, irq_o %0d after the failed write",
-                                                   events, vif.irq));
+  for (int unsigned variant = 0; variant < 3; variant++) begin
+    int unsigned position = (fail_index + host.cq_size - host.cq_head) % host.cq_size;
+    dram.add_error(host.cq_base + 64'(32 * fail_index), 32, 0, 1, AxiRespDecerr, 2);
+    sleep_until = vif.cycle + 20000;
+    for (int unsigned i = 0; i < 6; i++) begin
+      desc = make_desc(i % 2, $urandom_range(max_samples(i % 2), 200), 0);
+      if (i == position && variant == 1) desc.flags = 8'h04;
+      stress_submit(desc, chunk);
+      if (i == position && variant == 2) begin
+        dram.add_error(desc.result_addr + 64'(ResultMoveOffset), 32, 0, 1, AxiRespSlverr, 1);
+        chunk.expect_bus = 1;
+      end
+    end
+    for (int attempt = 0; attempt < 2; attempt++) begin
+      wait_halted();
+      host.expect_reg(RegCqErrIndex, fail_index, 32'hFFFF, "CQ_ERR_INDEX");
+      stress_check_refs("while halted");
+      stress_read_events(events);
+      tb_check(events[EvFatal] && vif.irq, $sformatf("EVENTS %h, irq_o %0d after the failed write",
+                                                     events, vif.irq));
 
-    // Halted: no fetch, no dispatch and no completion write, even with a new descriptor
-    host.rd(RegSqHead, sq_head);
-    writes = dram.cq_aw_count;
-    if (attempt == 0) stress_submit(make_desc(0, 64, 0), chunk);
-    stress_wait(4000);
-    host.expect_reg(RegSqHead, sq_head, 32'hFFFF, "SQ_HEAD while halted");
-    tb_check(dram.cq_aw_count == writes, $sformatf(
-             "%0d completion writes while halted", dram.cq_aw_count - writes));
+      // Halted: no fetch, no dispatch and no completion write, even with a new descriptor
+      host.rd(RegSqHead, sq_head);
+      writes = dram.cq_aw_count;
+      if (attempt == 0) stress_submit(make_desc(0, 64, 0), chunk);
+      stress_wait(4000);
+      host.expect_reg(RegSqHead, sq_head, 32'hFFFF, "SQ_HEAD while halted");
+      tb_check(dram.cq_aw_count == writes, $sformatf(
+               "%0d completion writes while halted", dram.cq_aw_count - writes));
 
-    // The failed write took no ring entry.
-    dram.cq_limit++;
-    stress_clear_events(events);
-    host.enable(0);
-    host.enable(1);
+      // The failed write took no ring entry.
+      cpl_retries++;
+      dram.cq_limit++;
+      stress_clear_events(events);
+      host.enable(0);
+      host.enable(1);
+    end
+    stress_drain();
   end
-  stress_drain();
-  tb_check(dram.errors_armed() == 0, "completion write error not hit twice");
+  tb_check(dram.errors_armed() == 0, "completion write errors not all hit");
   host.rd(RegStatus, data);
   tb_check(!data[1], "STATUS.HALTED after the retried completion");
   stress_read_events(events);
