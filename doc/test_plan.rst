@@ -146,8 +146,8 @@ Test                  Stimulus and expected result
                       50 % with stretches of up to 2,000 cycles held low on each of AR, AW, W, R and B, the
                       response order across IDs changes every chunk (random, newest first, lowest ID first,
                       highest ID first), and one chunk in three gets an error on one sample beat or on its first
-                      move beat, which must give BUS. Meanwhile a LOAD of slot 3 is aborted by ERASE and must end
-                      ABORTED, and the slot is then loaded, verified, activated and retired. The third phase
+                      move beat, which must give BUS. Meanwhile a LOAD and then a VERIFY of slot 3 are aborted by
+                      ERASE and must end ABORTED, and the slot is then loaded, verified, activated and retired. The third phase
                       repeats this with rings of 4 and 3 entries and an interrupt-driven host that stops reading
                       for up to 30,000 cycles. Finally the block is reset while write bursts are open and a full
                       run follows on fresh DRAM contents.

@@ -594,7 +594,8 @@ endtask
 // -----------------------------------------------------------------------------
 // axi_stress
 // -----------------------------------------------------------------------------
-// LOAD of slot 3 aborted by ERASE, then loaded, verified, activated and retired, while chunks run
+// LOAD and VERIFY of slot 3 aborted by ERASE, then loaded, verified, activated and retired, while
+// chunks run
 task automatic stress_slot_traffic(output bit done);
   cgn_load_result_e        result;
   logic             [31:0] data;
@@ -606,6 +607,18 @@ task automatic stress_slot_traffic(output bit done);
                                              data[1:0]));
   host.wait_load(3, result);
   tb_check(result == LoadResultAborted, $sformatf("aborted LOAD ended %s", result.name()));
+
+  // The same for a VERIFY, which reads the whole weight image
+  host.start_load(3, model_addr(3));
+  host.wait_load(3, result);
+  tb_check(result == LoadResultOk, $sformatf("LOAD of slot 3 ended %s", result.name()));
+  host.expect_slot_cmd(SlotCmdVerify, 3, CmdResultOk);
+  host.expect_slot_cmd(SlotCmdErase, 3, CmdResultOk);
+  host.slot_status(3, data);
+  tb_check(data[1:0] == SlotEmpty, $sformatf(
+           "slot 3 state %0d right after ERASE of a running VERIFY", data[1:0]));
+  host.wait_load(3, result);
+  tb_check(result == LoadResultAborted, $sformatf("aborted VERIFY ended %s", result.name()));
   host.bring_up(3, model_addr(3));
   host.expect_slot_cmd(SlotCmdRetire, 3, CmdResultOk);
   wait_slot_state(3, SlotEmpty, data);
