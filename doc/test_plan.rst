@@ -172,7 +172,10 @@ Test                  Stimulus and expected result
                       last beat of its image (BUS, slot LOADING, SLOT_DONE). SLVERR on the last move beat of a
                       chunk at width 32 while the other lane runs. DECERR twice on a completion write at the
                       wrap index while both lanes run and the ring fills, for an OK, a PARAM and a BUS
-                      completion in turn. Faults hit one beat each, and every one must have been taken.
+                      completion in turn. While halted, SQ_HEAD must not move, no completion may be written,
+                      ENABLE written 1 while set must neither clear HALTED nor retry, and CQ_SIZE written with
+                      ENABLE clear must be refused. Faults hit one beat each, and every one must have been
+                      taken.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -368,6 +371,7 @@ STATUS.IDLE only with nothing in flight              ``soak``                   
 Halt on a failed completion write                    ``cmd``, ``cpl_error``       ``cp_cmd_halt``
 Retry of the same completion after the halt          ``cmd``, ``cpl_error``       ``cp_cmd_halt_retry``
 Retry failing again at the wrap index                ``err_timing``               none
+ENABLE written 1 while set keeps the halt            ``err_timing``               none
 Chunks in flight complete after ENABLE is cleared    ``cmd``                      ``cp_cmd_disable_in_flight``
 Context table full stops fetch                       ``cmd``                      ``cp_cmd_context_full``
 Dispatch waits for the normalizer                    ``cmd``                      ``cp_cmd_chunk_stall``

@@ -1010,11 +1010,18 @@ task automatic test_err_timing();
       tb_check(dram.cq_aw_count == writes, $sformatf(
                "%0d completion writes while halted", dram.cq_aw_count - writes));
 
+      // Only ENABLE going from 0 to 1 retries, and the ring cannot be resized under the halt.
+      host.enable(1);
+      stress_wait(500);
+      host.expect_reg(RegStatus, 32'h2, 32'h3, "STATUS after ENABLE written 1 while set");
+      tb_check(dram.cq_aw_count == writes, "completion retried without ENABLE going from 0 to 1");
+      host.enable(0);
+      host.wr(RegCqSize, host.cq_size, AxiRespSlverr);
+
       // The failed write took no ring entry.
       cpl_retries++;
       dram.cq_limit++;
       stress_clear_events(events);
-      host.enable(0);
       host.enable(1);
     end
     stress_drain();
