@@ -148,8 +148,9 @@ Test                  Stimulus and expected result
                       highest ID first), and one chunk in three gets an error on one sample beat or on its first
                       move beat, which must give BUS. Meanwhile a LOAD and then a VERIFY of slot 3 are aborted by
                       ERASE and must end ABORTED, and the slot is then loaded, verified, activated and retired. The third phase
-                      repeats this with rings of 4 and 3 entries and an interrupt-driven host that stops reading
-                      for up to 30,000 cycles. Finally the block is reset while write bursts are open and a full
+                      repeats this with rings of 4 and 3 entries, an interrupt-driven host that stops reading
+                      for up to 30,000 cycles, some chunks above the slot's limit (PARAM) and the status
+                      counters cleared at random. Finally the block is reset while write bursts are open and a full
                       run follows on fresh DRAM contents.
 ``soak``              Twelve chunks per phase (24 in the last) of mixed lengths and widths on slots 0 to 2, with
                       some for the empty slot 3 (SLOT) and some above the slot's limit (PARAM), through ring
@@ -196,6 +197,9 @@ STATUS.IDLE            Read as set only if the AXI port was quiet during the rea
 References             While idle or halted, a slot holds one reference for each chunk dispatched on it
                        whose completion is not yet written.
 Late writes            No result write is issued after an error response on that chunk's result area.
+Status counters        CPL_OK to CPL_DESC lie between the completions whose write responses surely came after
+                       their last clear and before the read, and those that came after the clear began and
+                       before the read returned.
 =====================  ==========================================================================================
 
 2.3 Test networks

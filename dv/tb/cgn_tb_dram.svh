@@ -135,9 +135,10 @@ class cgn_tb_dram;
   bit              check_windows;
   window_t         windows         [NumIds] [$];
 
-  // Write response log
+  // Write response log, and the successful completion writes by cycle and status
   bit              b_log_enable;
   b_rec_t          b_log           [     $];
+  b_rec_t          cpl_history     [     $];
 
   // Completion bursts allowed by the ring room, checked while check_cq_room is set
   bit              check_cq_room;
@@ -483,6 +484,10 @@ class cgn_tb_dram;
       if (b_log_enable) begin
         b_log.push_back('{now, axi_id_t'(b_id), b_q[b_id][0].addr, b_q[b_id][0].resp,
                           b_q[b_id][0].status});
+        if (b_id == int'(AxiIdCpl) && b_q[b_id][0].resp == AxiRespOkay) begin
+          cpl_history.push_back('{now, axi_id_t'(b_id), b_q[b_id][0].addr, b_q[b_id][0].resp,
+                                  b_q[b_id][0].status});
+        end
       end
       void'(b_q[b_id].pop_front());
       wr_outstanding--;

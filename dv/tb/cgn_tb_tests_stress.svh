@@ -23,6 +23,9 @@ int unsigned     event_reads;
 int unsigned     ring_passes;
 longint unsigned posted;
 int unsigned     idle_reads;
+longint unsigned counter_clear_start[5];
+longint unsigned counter_clear_end  [5];
+int unsigned     counter_reads;
 
 // -----------------------------------------------------------------------------
 // Address windows
@@ -74,6 +77,7 @@ task automatic stress_setup();
   dram.check_windows = 1;
   dram.b_log_enable  = 1;
   dram.b_log.delete();
+  dram.cpl_history.delete();
   dram.cq_aw_count   = 0;
   dram.cq_b_ok       = 0;
   posted             = 0;
@@ -89,6 +93,9 @@ task automatic stress_setup();
   event_clear_start  = '{default: vif.cycle};
   event_clear_end    = '{default: vif.cycle};
   event_enable       = 0;
+  counter_clear_start = '{default: vif.cycle};
+  counter_clear_end   = '{default: vif.cycle};
+  counter_reads       = 0;
 endtask
 
 task automatic stress_teardown();
@@ -103,8 +110,8 @@ task automatic stress_teardown();
           dram.rd_peak, dram.wr_peak, dram.stall_cycles[0], dram.stall_cycles[1],
           dram.stall_cycles[2], dram.stall_cycles[3], dram.stall_cycles[4]));
   tb_info($sformatf(
-          "%0d interrupts served, %0d checked EVENTS reads, %0d completion ring passes, %0d idle reads",
-          interrupts, event_reads, ring_passes, idle_reads));
+          "%0d interrupts served, %0d checked EVENTS reads, %0d counter reads, %0d ring passes, %0d idle reads",
+          interrupts, event_reads, counter_reads, ring_passes, idle_reads));
   tb_check(dram.protocol_errors == 0, $sformatf("%0d AXI rule violations", dram.protocol_errors));
 endtask
 
@@ -336,6 +343,53 @@ task automatic stress_enable_events(logic [31:0] enable);
   stress_clear_events(events);
 endtask
 
+// Completions of one status whose write response lies in the window, first and last included
+function int unsigned cpl_tally(int unsigned status, longint unsigned first, longint unsigned last);
+  int unsigned count = 0;
+  foreach (dram.cpl_history[i]) begin
+    if (32'(dram.cpl_history[i].status) == status && dram.cpl_history[i].cycle >= first &&
+        dram.cpl_history[i].cycle <= last) begin
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// A status counter holds every completion written after its last clear took effect, so it lies
+// between the responses that surely came after the clear and before the read, and those that
+// came after the clear began and before the read returned. With clear set, a random choice of
+// the five counters is cleared afterwards.
+task automatic stress_check_counters(bit clear);
+  logic            [31:0] value;
+  logic            [31:0] mask;
+  longint unsigned        issued;
+  longint unsigned        started;
+  int unsigned            lower;
+  int unsigned            upper;
+  for (int unsigned s = CntCplOk; s <= CntCplDesc; s++) begin
+    issued = vif.cycle;
+    host.counter(s, value);
+    lower = (issued > counter_clear_end[s] + 2 * EventSlack) ?
+        cpl_tally(s, counter_clear_end[s] + 1, issued - EventSlack) : 0;
+    upper = cpl_tally(s, (counter_clear_start[s] > EventSlack) ?
+                      counter_clear_start[s] - EventSlack : 0, vif.cycle);
+    counter_reads++;
+    tb_check(value >= lower && value <= upper, $sformatf(
+             "counter %0d reads %0d, completions since its clear at %0d: %0d to %0d", s, value,
+             counter_clear_end[s], lower, upper));
+  end
+  if (!clear) return;
+  mask    = 32'($urandom_range(31, 1));
+  started = vif.cycle;
+  host.wr(RegCounterClear, mask);
+  for (int unsigned s = CntCplOk; s <= CntCplDesc; s++) begin
+    if (mask[s]) begin
+      counter_clear_start[s] = started;
+      counter_clear_end[s]   = vif.cycle;
+    end
+  end
+endtask
+
 // EVENT_EN gates irq_o without touching the flags.
 task automatic stress_toggle_enable();
   logic [31:0] saved = event_enable;
@@ -563,6 +617,7 @@ task automatic test_soak();
       if ($urandom_range(7, 0) == 0) stress_toggle_enable();
       if ($urandom_range(3, 0) == 0) stress_check_idle();
       if ($urandom_range(7, 0) == 0) stress_pause_dispatch();
+      if ($urandom_range(5, 0) == 0) stress_check_counters(0);
       stress_wait($urandom_range(3000, 1));
     end
     if (batch.size() > 0) stress_submit_batch(batch);
@@ -710,14 +765,19 @@ task automatic test_axi_stress();
     stress_slot_traffic(slot_done);
   join_none
   for (int unsigned i = 0; i < 2 * chunks; i++) begin
-    stress_submit(stress_desc(i % 2, stress_length(i % 2), 0), chunk);
+    stress_submit(stress_desc(i % 2, (i % 3 == 2) ? max_samples(i % 2) + 1 : stress_length(i % 2), 0),
+                  chunk);
     if (i % 4 == 1) sleep_until = vif.cycle + 64'($urandom_range(30000, 5000));
+    if (i % 2 == 0) stress_check_counters(1);
     stress_wait($urandom_range(2000, 1));
   end
   stress_drain();
   while (!slot_done) stress_wait(256);
   host.rd(RegStatus, data);
   tb_check(!data[1], "STATUS.HALTED after the stall run");
+
+  tb_info($sformatf("stall run: %0d interrupts served, %0d checked EVENTS reads, %0d counter reads",
+                    interrupts, event_reads, counter_reads));
 
   // Reset with bursts held on every channel, then a full run on fresh contents
   irq_host           = 0;
