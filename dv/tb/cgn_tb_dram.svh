@@ -160,7 +160,7 @@ class cgn_tb_dram;
     fixed_mode = on;
   endfunction
 
-  // hits limits the beats that fail; a negative count fails every beat in the range.
+  // hits limits the number of beats that fail, and a negative count fails every beat in the range.
   function void add_error(longint unsigned lo, longint unsigned bytes, bit on_read, bit on_write,
                           logic [1:0] resp, int hits = -1);
     err_range_t range;
