@@ -295,6 +295,8 @@ class cgn_tb_env;
   `include "cgn_tb_tests_corner.svh"
   `include "cgn_tb_tests_churn.svh"
   `include "cgn_tb_tests_regs.svh"
+  `include "cgn_tb_stress_host.svh"
   `include "cgn_tb_tests_stress.svh"
+  `include "cgn_tb_tests_errors.svh"
 
 endclass
