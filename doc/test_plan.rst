@@ -172,8 +172,8 @@ Test                  Stimulus and expected result
                       must complete OK. SLVERR on the last sample beat of a full chunk while a LOAD fails on the
                       last beat of its image (BUS, slot LOADING, SLOT_DONE). SLVERR on the last move beat of a
                       chunk at width 32 while the other lane runs. DECERR twice on a completion write at the
-                      wrap index while both lanes run and the ring fills, for an OK, a PARAM and a BUS
-                      completion in turn. While halted, SQ_HEAD must not move, no completion may be written,
+                      wrap index while both lanes run and the ring fills, for an OK, a PARAM, a BUS and a
+                      DESC completion in turn. While halted, SQ_HEAD must not move, no completion may be written,
                       ENABLE written 1 while set must neither clear HALTED nor retry, and CQ_SIZE written with
                       ENABLE clear must be refused. Faults hit one beat each, and every one must have been
                       taken.

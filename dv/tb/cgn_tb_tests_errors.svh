@@ -206,18 +206,27 @@ task automatic test_err_timing();
   dram.log_enable = 0;
 
   // Completion write error at the wrap index, twice, while both lanes run and the ring fills. The
-  // failing entry belongs to an OK chunk, then a PARAM chunk, then a chunk that ended BUS.
+  // failing entry belongs to an OK chunk, then a PARAM chunk, a chunk that ended BUS and a DESC.
   dram.min_latency = 20;
   dram.max_latency = 300;
   set_shadow(8, 1);
   fail_index = host.cq_size - 1;
-  for (int unsigned variant = 0; variant < 3; variant++) begin
+  for (int unsigned variant = 0; variant < 4; variant++) begin
     int unsigned position = (fail_index + host.cq_size - host.cq_head) % host.cq_size;
     dram.add_error(host.cq_base + 64'(32 * fail_index), 32, 0, 1, AxiRespDecerr, 2);
     sleep_until = vif.cycle + 20000;
     for (int unsigned i = 0; i < 6; i++) begin
       desc = make_desc(i % 2, $urandom_range(max_samples(i % 2), 200), 0);
       if (i == position && variant == 1) desc.flags = 8'h04;
+
+      // The failing descriptor is fetched alone, apart from the burst fault of the first section.
+      if (i == position && variant == 3) begin
+        stress_wait(3000);
+        dram.add_error(host.sq_base + 64'(32 * host.sq_tail), 32, 1, 0, AxiRespSlverr, 1);
+        stress_submit(desc, chunk, StatusDesc);
+        stress_wait(3000);
+        continue;
+      end
       stress_submit(desc, chunk);
       if (i == position && variant == 2) begin
         dram.add_error(desc.result_addr + 64'(ResultMoveOffset), 32, 0, 1, AxiRespSlverr, 1);
