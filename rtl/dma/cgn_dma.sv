@@ -256,7 +256,8 @@ module cgn_dma
     assign rinfo_push[c].final_burst = split_final[c];
     assign r_hit[c]                  = r_valid_q && (r_q.id == rd_axi_id(c));
 
-    // Errors stick for the rest of a burst
+    // Errors stick for the rest of a burst, except on descriptor reads, where
+    // every beat is a descriptor of its own and fails alone
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         r_err_q[c] <= 1'b0;
@@ -278,7 +279,7 @@ module cgn_dma
 
       assign beat.data = r_q.data;
       assign beat.last = r_q.last && rinfo_head[c].final_burst;
-      assign beat.err  = r_err_q[c] || r_err;
+      assign beat.err  = (c == RdDesc) ? r_err : (r_err_q[c] || r_err);
       assign beat.ctx  = rinfo_head[c].ctx;
 
       cgn_dma_rbuf #(
