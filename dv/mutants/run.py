@@ -88,7 +88,7 @@ def main():
             print(f"{row['id']} waived: {waived[row['id']]}")
     waived_count = sum(1 for row, outcome in outcomes if outcome.startswith("survived") and row["id"] in waived)
     print(f"{killed + waived_count} passed, {len(failed)} failed, {skipped} skipped")
-    return 1 if failed else 0
+    return 1 if failed or skipped else 0
 
 
 if __name__ == "__main__":
