@@ -174,12 +174,8 @@ At the place-and-route size, `make pnr` was run to the stages in the following t
   but its later blocks wait for the whole previous layer.
 - cp_beam_start_wait is not hit (`dv/cov/known_missed.txt`). The default build is not instrumented for coverage, to
   keep CI time down, so `perf` and `slot_swap` do not count towards it.
-- The log-softmax keeps its own Q5.13 log-add and table beside the search's Q5.16 log-add, two modules of the same
-  shape (`cgn_beam_softmax_logadd`, `cgn_beam_logadd`) that could be one parameterized module.
 - Mutant M25 is waived as equivalent by reasoning (`dv/mutants/waivers.tsv`), not proven with eqy.
 - The unit testbenches were written by the units' designers, each with its own reference model. The top-level
   testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL. The
   decoder's numerics in the model were changed by the decoder's designer to follow the changed specification.
-- The mapping comments in `rtl/lib/cgn_ram_1r1w_asap7.sv` give old shapes for the beam frame bank (95 x 1,024, not
-  80) and the residual queue (128 x 64 at 16 lanes).
 - A full CI run took 25.4 minutes in a clean clone on this 8-core machine, with the test runs six at a time.
