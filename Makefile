@@ -21,6 +21,9 @@ VRUN       := +verilator+rand+reset+2
 
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
+# Unit testbenches that also run at the place-and-route configuration (TB_PNR_CFG)
+UNIT_TESTS_PNR := cmd dma mtab
+
 # Top-level tests, each run on the small build and, where marked, on the default build
 TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire_busy lanes reset random slot_cmds decode \
                      greedy_w1 all_blank repeat_split retire_queued dw_narrow dw_edge dw_stride_reject \
@@ -36,7 +39,7 @@ TOP_SEEDS  ?= 1 2 3
 KNOWN_FAIL ?= numpy_beam
 
 .PHONY: all lint elab test unit top numpy selftest binaries formal mutants clean \
-        $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
+        $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
 
 all: lint elab test
 
@@ -80,6 +83,14 @@ $(BUILD)/unit/$(1)/Vtb_cgn_$(1): dv/unit/$(1)/files.f $$(shell find rtl dv/unit/
 endef
 $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rule,$(u))))
 
+define unit_pnr_rule
+$(BUILD)/unit_pnr/$(1)/Vtb_cgn_$(1): dv/unit/$(1)/files.f $$(shell find rtl dv/unit/$(1) -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp')
+	@mkdir -p $$(dir $$@)
+	$(VERILATOR) --binary $(VFLAGS) $(VLT) +define+TB_PNR_CFG -f dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) \
+	  --top-module tb_cgn_$(1) -Mdir $$(dir $$@) > $$(dir $$@)build.log 2>&1 || { tail -30 $$(dir $$@)build.log; exit 1; }
+endef
+$(foreach u,$(UNIT_TESTS_PNR),$(eval $(call unit_pnr_rule,$(u))))
+
 # One phony target per run, so that make -j runs them side by side
 define unit_run
 unit-run-$(1): $(BUILD)/unit/$(1)/Vtb_cgn_$(1)
@@ -90,7 +101,16 @@ unit-run-$(1): $(BUILD)/unit/$(1)/Vtb_cgn_$(1)
 endef
 $(foreach u,$(UNIT_TESTS),$(eval $(call unit_run,$(u))))
 
-unit: $(foreach u,$(UNIT_TESTS),unit-run-$(u))
+define unit_pnr_run
+unit-run-$(1)_pnr: $(BUILD)/unit_pnr/$(1)/Vtb_cgn_$(1)
+	@mkdir -p $(BUILD)/results
+	@$(BUILD)/unit_pnr/$(1)/Vtb_cgn_$(1) $(VRUN) +verilator+seed+$(SEED) > $(BUILD)/results/unit_$(1)_pnr.log 2>&1; \
+	  echo $$$$? > $(BUILD)/results/unit_$(1)_pnr.rc; \
+	  echo "unit $(1) (place-and-route configuration): $$$$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/unit_$(1)_pnr.log | tail -1)"
+endef
+$(foreach u,$(UNIT_TESTS_PNR),$(eval $(call unit_pnr_run,$(u))))
+
+unit: $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr)
 
 TB_SRC := $(shell find rtl dv/tb dv/model -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' 2>/dev/null)
 
@@ -127,7 +147,7 @@ top: $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
 	@grep -h "^TARGET" $(BUILD)/results/*.log || true
 
 # Every binary of the test target, for a build step with fewer parallel jobs than the runs
-binaries: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u)) $(BUILD)/model/model_selftest \
+binaries: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u)) $(foreach u,$(UNIT_TESTS_PNR),$(BUILD)/unit_pnr/$(u)/Vtb_cgn_$(u)) $(BUILD)/model/model_selftest \
           $(if $(strip $(TOP_TESTS_SMALL)),$(BUILD)/top_small/Vtb_top) \
           $(if $(strip $(TOP_TESTS_DEFAULT)),$(BUILD)/top_default/Vtb_top)
 
