@@ -369,6 +369,7 @@ Completion written with each status                  ``cmd``, ``reject``        
 Floor flag in the completion                         ``mad_floor``                ``cp_cmd_floor_flag``
 Phase toggles when CQ_TAIL wraps                     ``cmd``                      ``cp_cmd_phase_zero``
 SQ_HEAD wraps to zero                                ``cmd``                      ``cp_cmd_sq_wrap``
+Prefetched descriptors dropped when SQ_BASE moves    ``cmd``                      none
 No completion written while the ring is full         ``cmd``, ``soak``            ``cp_cmd_cq_full``
 SQ_HEAD and CQ_TAIL wrap at 32,768 entries           ``soak``                     none
 STATUS.IDLE only with nothing in flight              ``soak``                     none

@@ -128,6 +128,7 @@ module cgn_cmd
   dram_addr_t         head_result_addr;
   logic        [ 7:0] head_flags;
   logic               fetch_busy;
+  logic        [15:0] sq_head_q;
 
   cgn_cmd_fetch #(
     .Cfg(Cfg)
@@ -140,6 +141,7 @@ module cgn_cmd
     .sq_size_i         (sq_size_i),
     .sq_tail_i         (sq_tail_i),
     .sq_reset_i        (sq_reset_i),
+    .sq_head_i         (sq_head_q),
     .ctx_free_i        ((CtxWidth + 1)'(RobDepth) - (CtxWidth + 1)'(rob_count)),
     .desc_req_valid_o  (desc_req_valid_o),
     .desc_req_o        (desc_req_o),
@@ -217,8 +219,6 @@ module cgn_cmd
   // ---------------------------------------------------------------------------
   // Submission ring head
   // ---------------------------------------------------------------------------
-  logic [15:0] sq_head_q;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sq_head_q <= '0;

@@ -16,6 +16,7 @@ module cgn_cmd_fetch
   input  logic           [      15:0] sq_size_i,
   input  logic           [      15:0] sq_tail_i,
   input  logic                        sq_reset_i,
+  input  logic           [      15:0] sq_head_i,
   input  logic           [CtxWidth:0] ctx_free_i,
   output logic                        desc_req_valid_o,
   output cgn_dma_req_t                desc_req_o,
@@ -82,20 +83,31 @@ module cgn_cmd_fetch
   // Ring distances are registered to keep the request path short. They are
   // one cycle behind fetch_idx_q, which is harmless because a new request is
   // formed at the earliest two cycles after the previous one and never in the
-  // cycle after a ring reset. A late doorbell only shortens a burst.
+  // cycle after a restart. A late doorbell only shortens a burst.
   logic         [15:0] to_end_q;
   logic         [15:0] avail_q;
   logic                reset_q;
+
+  // A base moved at a clean point leaves prefetched descriptors of the old
+  // ring in the buffer. They are dropped and fetched again from SQ_HEAD.
+  dram_addr_t          base_q;
+  logic                base_moved;
+  logic                restart;
+
+  assign base_moved = (sq_base_i != base_q);
+  assign restart    = sq_reset_i || base_moved;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       to_end_q <= '0;
       avail_q  <= '0;
       reset_q  <= 1'b0;
+      base_q   <= '0;
     end else begin
       to_end_q <= sq_size_i - fetch_idx_q;
       avail_q  <= (sq_tail_i >= fetch_idx_q) ? sq_tail_i - fetch_idx_q : sq_size_i - fetch_idx_q;
-      reset_q  <= sq_reset_i;
+      reset_q  <= restart;
+      base_q   <= sq_base_i;
     end
   end
 
@@ -104,7 +116,7 @@ module cgn_cmd_fetch
   assign avail = avail_q;
   assign burst = (avail < 16'(room)) ? avail : 16'(room);
   assign form   = enable_i && !halted_i && !sq_reset_i && !reset_q && !req_valid_q &&
-                  (sq_size_i != '0) && (avail != '0) && (room != '0);
+                  !base_moved && (sq_size_i != '0) && (avail != '0) && (room != '0);
   assign fetch_next = (burst == to_end) ? '0 : fetch_idx_q + burst;
 
   assign req_fire = desc_req_valid_o && desc_req_ready_i;
@@ -122,8 +134,8 @@ module cgn_cmd_fetch
         req_valid_q <= 1'b0;
       end
 
-      if (sq_reset_i) begin
-        fetch_idx_q <= '0;
+      if (restart) begin
+        fetch_idx_q <= sq_reset_i ? '0 : sq_head_i;
         reserved_q  <= '0;
       end else begin
         if (form) begin
@@ -158,7 +170,7 @@ module cgn_cmd_fetch
       drop_q     <= '0;
     end else begin
       inflight_q <= inflight_d;
-      if (sq_reset_i) begin
+      if (restart) begin
         drop_q <= inflight_d;
       end else if (rsp_fire && drop_q != '0) begin
         drop_q <= drop_q - 1'b1;
@@ -198,7 +210,7 @@ module cgn_cmd_fetch
   end
 
   assign desc_rsp_ready_o = 1'b1;
-  assign push = rsp_fire && (drop_q == '0) && !sq_reset_i;
+  assign push = rsp_fire && (drop_q == '0) && !restart;
 
   cgn_fifo #(
     .T    (entry_t),
@@ -206,7 +218,7 @@ module cgn_cmd_fetch
   ) u_fifo (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .flush_i    (sq_reset_i),
+    .flush_i    (restart),
     .in_valid_i (push),
     .in_ready_o (fifo_ready),
     .in_data_i  (entry),
@@ -228,7 +240,7 @@ module cgn_cmd_fetch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_valid_q <= 1'b0;
-    end else if (sq_reset_i) begin
+    end else if (restart) begin
       head_valid_q <= 1'b0;
     end else if (fifo_pop) begin
       head_valid_q <= 1'b1;
@@ -255,7 +267,8 @@ module cgn_cmd_fetch
   assign head_flags_o       = head_q.flags;
 
   // Descriptors already in the buffer are not outstanding work, so a disabled
-  // ring with prefetched entries still reports idle.
+  // ring with prefetched entries still reports idle. A move of the base drops
+  // them.
   assign busy_o             = req_valid_q || (inflight_q != '0);
 
   // ---------------------------------------------------------------------------

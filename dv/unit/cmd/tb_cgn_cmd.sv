@@ -704,6 +704,149 @@ module tb_cgn_cmd;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Submission ring moved at a clean point
+  // ---------------------------------------------------------------------------
+  // A descriptor prefetched from the old base while the ring was enabled must
+  // not be dispatched once SQ_BASE has moved, because entry SQ_HEAD now lives
+  // at the new base.
+  task automatic quiet_inputs();
+    sq_reset        = 1'b0;
+    cq_reset        = 1'b0;
+    desc_req_ready  = 1'b0;
+    desc_rsp_valid  = 1'b0;
+    desc_rsp        = '0;
+    cpl_req_ready   = 1'b0;
+    cpl_wdat_ready  = 1'b0;
+    cpl_wrsp_valid  = 1'b0;
+    cpl_wrsp        = '0;
+    bus_err_valid   = 1'b0;
+    norm_valid      = 1'b0;
+    raw_free_valid  = 1'b0;
+    lane_req_valid  = 1'b0;
+    lane_done_valid = '0;
+    bank_free_valid = '0;
+    chunk_ready     = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_ok[s]               = 1'b1;
+      slot_info[s]             = '0;
+      slot_info[s].state       = SlotValid;
+      slot_info[s].max_samples = sample_cnt_t'(Cfg.MaxSamples);
+    end
+  endtask
+
+  // One descriptor read taken and answered, with ENABLE set as given when the
+  // beat returns
+  task automatic serve_desc_read(cgn_desc_t beat, longint want_addr, bit enable_at_return,
+                                 string what);
+    bit           got_read;
+    cgn_dma_req_t read;
+    got_read = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 20 && !got_read; wait_cycles++) begin
+      desc_req_ready = 1'b1;
+      @(posedge clk);
+      if (desc_req_valid) begin
+        got_read = 1'b1;
+        read     = desc_req;
+      end
+      @(negedge clk);
+    end
+    desc_req_ready = 1'b0;
+    enable         = enable_at_return;
+    check(got_read && longint'(read.addr) == want_addr && read.beats == 1,
+          $sformatf("%s: read at %h, expected one beat at %h", what, read.addr, want_addr));
+    if (got_read) begin
+      desc_rsp_valid = 1'b1;
+      desc_rsp.data  = 256'(beat);
+      desc_rsp.err   = 1'b0;
+      desc_rsp.last  = 1'b1;
+      @(negedge clk);
+      desc_rsp_valid = 1'b0;
+    end
+  endtask
+
+  task automatic sq_rebase_check();
+    localparam longint NewBase = SqBase + 64'h8000;
+    cgn_desc_t bad_desc;
+    cgn_desc_t old_desc;
+    cgn_desc_t new_desc;
+    bit        got_cpl;
+    bit        got_chunk;
+    logic [31:0] chunk_tag;
+
+    bad_desc         = '0;
+    bad_desc.tag     = 32'h0DE5_C000;
+    bad_desc.samples = 16'd100;
+    bad_desc.flags   = 8'h01;
+    old_desc         = bad_desc;
+    old_desc.tag     = 32'h0DE5_C001;
+    old_desc.flags   = '0;
+    new_desc         = old_desc;
+    new_desc.tag     = 32'h0DE5_C002;
+
+    // fresh eight-entry rings
+    quiet_inputs();
+    enable   = 1'b0;
+    @(negedge clk);
+    sq_base  = dram_addr_t'(SqBase);
+    sq_size  = 16'd8;
+    sq_tail  = '0;
+    cq_size  = 16'd8;
+    cq_head  = '0;
+    sq_reset = 1'b1;
+    cq_reset = 1'b1;
+    @(negedge clk);
+    sq_reset = 1'b0;
+    cq_reset = 1'b0;
+    repeat (2) @(negedge clk);
+
+    // entry 0 fails its checks and completes, so SQ_HEAD moves to 1
+    sq_tail = 16'd1;
+    enable  = 1'b1;
+    serve_desc_read(bad_desc, SqBase, 1'b1, "rebase: entry 0");
+    got_cpl = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 60 && !got_cpl; wait_cycles++) begin
+      cpl_req_ready  = 1'b1;
+      cpl_wdat_ready = 1'b1;
+      cpl_wrsp_valid = cpl_wrsp_ready && (wait_cycles > 4);
+      @(posedge clk);
+      if (cpl_wrsp_valid) got_cpl = 1'b1;
+      @(negedge clk);
+    end
+    quiet_inputs();
+    enable = 1'b0;
+    repeat (4) @(negedge clk);
+    check(got_cpl && sq_head == 16'd1 && !busy, "rebase: entry 0 completed, block idle");
+
+    // entry 1 is read while enabled, and the ring is disabled before its beat returns
+    sq_tail = 16'd2;
+    enable  = 1'b1;
+    serve_desc_read(old_desc, SqBase + 32, 1'b0, "rebase: entry 1");
+    repeat (4) @(negedge clk);
+    check(!busy && sq_head == 16'd1, "rebase: idle with entry 1 prefetched and not dispatched");
+
+    // the ring moves at this clean point, entry 1 must come from the new base
+    sq_base = dram_addr_t'(NewBase);
+    repeat (2) @(negedge clk);
+    enable      = 1'b1;
+    serve_desc_read(new_desc, NewBase + 32, 1'b1, "rebase: entry 1 after the move");
+    chunk_ready = 1'b1;
+    got_chunk   = 1'b0;
+    for (int wait_cycles = 0; wait_cycles < 40 && !got_chunk; wait_cycles++) begin
+      @(posedge clk);
+      if (chunk_valid) begin
+        got_chunk = 1'b1;
+        chunk_tag = chunk.tag;
+      end
+      @(negedge clk);
+    end
+    check(got_chunk && chunk_tag == new_desc.tag,
+          $sformatf("rebase: dispatched tag %h, expected %h from the new base", chunk_tag,
+                    new_desc.tag));
+    quiet_inputs();
+    enable = 1'b0;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Main sequence
   // ---------------------------------------------------------------------------
   task automatic configure(int sq_entries, int cq_entries);
@@ -913,6 +1056,7 @@ module tb_cgn_cmd;
     check(cpl_seq == first_seq + posts.size(), "every posted descriptor completed");
     check(busy_checks != 0, "busy checked with work outstanding");
     for (int s = 0; s < NumSlots; s++) check(held[s] == 0, "references drained");
+    sq_rebase_check();
     $display("descriptors %0d: ok %0d slot %0d param %0d bus %0d desc %0d, halts %0d", posts.size(),
              n_status[0], n_status[1], n_status[2], n_status[3], n_status[4], n_halts);
     $display("%0d passed, %0d failed", passed, failed);
