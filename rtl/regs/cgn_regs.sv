@@ -237,8 +237,7 @@ module cgn_regs
   assign ring_locked = enable_q || !status_idle;
 
   // Range checks look at the field bits only, as unused bits are ignored on writes
-  assign ring_size_ok = (write_data[15:0] == '0) ||
-                        ((write_data[15:0] >= 16'd2) && (write_data[15:0] <= 16'(RingMax)));
+  assign ring_size_ok = (write_data[15:0] >= 16'd2) && (write_data[15:0] <= 16'(RingMax));
   assign slot_op_ok = (write_data[2:0] >= 3'(SlotCmdLoad)) && (write_data[2:0] <= 3'(SlotCmdErase));
 
   always_comb begin

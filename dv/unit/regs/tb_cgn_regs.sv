@@ -211,7 +211,7 @@ module tb_cgn_regs;
     bit          locked;
     off     = addr[11:0];
     locked  = m_enable || !block_idle();
-    size_ok = (data[15:0] == 0) || (data[15:0] >= 2 && data[15:0] <= 32768);
+    size_ok = (data[15:0] >= 2 && data[15:0] <= 32768);
     if (addr[1:0] != 0 || strb != 4'hF) begin
       return AxiRespSlverr;
     end
