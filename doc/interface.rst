@@ -363,7 +363,8 @@ Code   Result    Meaning
 RANGE is checked first, then REFUSED, then BUSY. One LOAD or VERIFY runs at a time. ACTIVATE, RETIRE and ERASE never wait for it. A slot in VALID or RETIRING is never
 written, so a chunk that holds a reference sees one unchanging slot. The load results reported in SLOT_STATUS are
 0 none, 1 running, 2 OK, 3 BUS, 4 CRC, 5 PROGRAM and 6 ABORTED. SLOT_DONE is raised when a LOAD or VERIFY ends. A
-failed LOAD or VERIFY leaves the slot in LOADING, unverified, and a VERIFY is refused until a LOAD has ended OK.
+failed LOAD or VERIFY leaves the slot in LOADING and unverified. After a failed LOAD a VERIFY is refused until a LOAD
+has ended OK. A failed VERIFY leaves the loaded image as it was, so VERIFY can be repeated.
 
 An ERASE of a LOADING slot whose LOAD or VERIFY is still running makes the slot EMPTY at once. The running LOAD or
 VERIFY issues no further reads and drops the data of those still outstanding. Its load result stays 1 (running) until

@@ -123,7 +123,6 @@ class cgn_tb_slot_model;
     result[s] = outcome[s];
     if (verifying[s]) begin
       verified[s] = (outcome[s] == LoadResultOk);
-      if (outcome[s] != LoadResultOk) may_verify[s] = 0;
     end else begin
       may_verify[s] = (outcome[s] == LoadResultOk);
     end
