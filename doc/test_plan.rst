@@ -94,6 +94,19 @@ Test                    Build            Scope
                                          an interrupt-driven host that stops reading, both rings wrapped at
                                          32,768
 ``err_timing``          small            Every error of the Interface Specification at its worst moment
+``reg_map``             small, default   Every offset read and written while chunks run and at a clean point,
+                                         partial strobes, field limits and unused bits
+``ring_place``          small            Rings, model, weight, sample and result areas across 4 GiB and 4 KiB
+                                         boundaries and at the top of the 40-bit space, chunk lengths at the
+                                         slot's limit
+``stale_fetch``         small            Descriptors fetched but not dispatched when ENABLE is cleared, then
+                                         SQ_SIZE or SQ_BASE rewritten at the clean point
+``reset_phases``        small            Reset during a LOAD, a VERIFY, a halt, sample reads, decoding, a
+                                         completion write, a RETIRE and with events pending
+``event_mask``          small            Each event flag, its enable bit and irq_o, W1C of other bits and with
+                                         a partial strobe, SLOT_EMPTY and SLOT_DONE timing
+``slot_matrix``         small            Each slot command in each slot state, with its result, CMD_REFUSED,
+                                         SLOT_REFUSED and the slot status word
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -177,6 +190,55 @@ Test                  Stimulus and expected result
                       ENABLE written 1 while set must neither clear HALTED nor retry, and CQ_SIZE written with
                       ENABLE clear must be refused. Faults hit one beat each, and every one must have been
                       taken.
+``reg_map``           Every offset from 0x000 to 0x1FC and a sample up to 0xFFC is read while chunks run and
+                      again at a clean point. Unmapped and unaligned offsets must give SLVERR and data 0,
+                      write-only registers data 0, and no register may set an unused bit. Writes to read-only
+                      registers must give SLVERR and leave them as they were. Every writable register is
+                      written with strobes 0x0, 0x1, 0x7, 0xE and 0x8, which must give SLVERR and no effect:
+                      SLOT_CMD issues no command, SQ_TAIL rings no doorbell, COMMIT makes nothing active and
+                      EVENTS clears nothing. SQ_SIZE and CQ_SIZE of 0, 1, 32,769 and 65,535 and values out of
+                      range for BEAM_WIDTH and MAD_FLOOR must be refused, while values whose field is legal
+                      and only unused bits are set must be taken. COUNTER_CLEAR bits clear only their own
+                      counter.
+``ring_place``        The weight image of slot 1 starts 8 KiB and its model image 1 KiB below a 4 GiB
+                      boundary. Rings of 11 and 5 entries straddle 4 GiB boundaries, rings of 255 and 257
+                      entries start 96 and 64 bytes below a 4 KiB boundary, and rings of 2 and 3 entries sit
+                      in the last beats of the 40-bit space. Descriptors are posted up to six to a doorbell,
+                      so fetch bursts meet the ring end and the boundaries. Every sample and result area
+                      straddles a 4 GiB boundary at a random beat. Lengths are 1, 2, the slot's limit, one
+                      above it (PARAM) and random, and tags 0 and 0xFFFFFFFF are used.
+``stale_fetch``       Eight chunks are posted behind one doorbell and ENABLE is cleared as soon as SQ_HEAD
+                      moves, with only the two raw areas of the small build taken. After IDLE, SQ_HEAD must not
+                      have moved. Then SQ_SIZE is written, and only the chunks posted after it may run. In a
+                      second round a parked descriptor has a read error, which must give no DESC
+                      completion after the SQ_SIZE write. In a third round SQ_BASE and CQ_BASE are moved
+                      instead, with new descriptors at SQ_HEAD to SQ_TAIL of the new ring, and these must run
+                      and complete at CQ_TAIL of the new completion ring. The result areas of the dropped
+                      chunks must stay untouched. Last, a COMMIT at the clean point must reach the parked
+                      chunks, and a RETIRE at the clean point must give them SLOT.
+``reset_phases``      In random order, the block is reset during a LOAD, a VERIFY, a halt after DECERR on a
+                      completion write, open sample reads, decoding, an open completion write, a RETIRE with
+                      references held, and with every event flag enabled and irq_o high. After each reset
+                      every register must read its reset value, every counter but CYCLES zero, irq_o low,
+                      and no AXI transfer may start before the rings are set up. A full run follows.
+``event_mask``        SLOT_DONE after a bring-up must drive irq_o for its own enable bit only. W1C writes of
+                      zero, of every other bit and with a partial strobe leave it set. Each event is then
+                      raised alone and EVENTS must read exactly its flag: COMPLETION once for several
+                      completions, ERROR with PARAM and SLOT, SLOT_REFUSED, SLOT_EMPTY after an ERASE of an
+                      EMPTY slot and, for a RETIRE, only once the references are released, SLOT_DONE of an
+                      aborted LOAD only when its reads have returned, and FATAL without COMPLETION, with
+                      COMPLETION set by the retried write. The failed completion write is repeated after
+                      ENABLE has been cleared, and ENABLE going from 0 to 1 must clear HALTED and retry it.
+                      Checks wait 200 cycles after the host has read the entry, because the flags follow the
+                      write response.
+``slot_matrix``       Slot 1 is taken through EMPTY, LOADING with its LOAD running, loaded, with its VERIFY
+                      running, verified, VALID, RETIRING with references, after a LOAD read error, after a
+                      VERIFY read error, after a weight CRC error and EMPTY with an aborted VERIFY draining.
+                      In each state every command is issued and must give the result of Interface
+                      Specification section 7.1, count in CMD_REFUSED and raise SLOT_REFUSED only when
+                      refused, and leave a settled slot's status word unchanged when refused. Codes 0, 6 and
+                      7 and slots 4, 200 and 255 give RANGE, and set bits 31:16 and 7:3 are ignored.
+                      ACTIVATE, RETIRE and ERASE of slot 3 are accepted while slot 1 loads.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -351,6 +413,11 @@ RANGE, BUSY and REFUSED count in CMD_REFUSED         ``cmd_refused``            
 Clearing ENABLE stops dispatch                       ``regs``, ``cmd``            ``cp_reg_disable``
 Clearing ENABLE under load keeps SQ_HEAD             ``soak``                     none
 No flag lost or spurious under load                  ``soak``, ``axi_stress``     none
+Every offset read, unaligned and write-only reads    ``reg_map``                  none
+Partial strobe on every writable register            ``reg_map``                  none
+Field limits, unused bits ignored on writes          ``reg_map``                  none
+Each event flag alone with its enable and irq_o      ``event_mask``               none
+SLOT_EMPTY only after a RETIRE has drained           ``event_mask``               none
 ===================================================  ===========================  ===================================
 
 4.2 Rings and completions
@@ -372,6 +439,8 @@ SQ_HEAD wraps to zero                                ``cmd``                    
 No completion written while the ring is full         ``cmd``, ``soak``            ``cp_cmd_cq_full``
 SQ_HEAD and CQ_TAIL wrap at 32,768 entries           ``soak``                     none
 STATUS.IDLE only with nothing in flight              ``soak``                     none
+Rings across 4 GiB and 4 KiB, at the top of DRAM     ``ring_place``               none
+Fetched descriptors dropped by SQ_SIZE or SQ_BASE    ``stale_fetch``              none
 Halt on a failed completion write                    ``cmd``, ``cpl_error``       ``cp_cmd_halt``
 Retry of the same completion after the halt          ``cmd``, ``cpl_error``       ``cp_cmd_halt_retry``
 Retry failing again at the wrap index                ``err_timing``               none
@@ -404,6 +473,7 @@ Bursts stay in the areas of their chunk or slot      ``soak``, ``axi_stress``   
 Result write error ends the lane's writes            ``trace``                    ``cp_trace_write_error``
 Snapshot at dispatch, COMMIT in the same cycle       ``random``                   ``cp_reg_commit``
 COMMIT after dispatch reaches only later chunks      ``soak``                     none
+Areas across 4 GiB, lengths at the slot's limit      ``ring_place``               none
 ===================================================  ===========================  ===================================
 
 4.4 Model slots
@@ -432,6 +502,8 @@ Slot command and dispatch on one slot                ``mtab``, ``slot_churn``   
 Load of one slot while another runs                  ``slot_swap``,               ``cp_top_load_while_running``
                                                      ``slot_churn``
 DWPW of any channel count passes VERIFY              ``dw_narrow``                ``cp_seq_dwpw``
+Every command in every slot state                    ``slot_matrix``              none
+VERIFY read error ends BUS, VERIFY may repeat        ``slot_matrix``              none
 DWPW with stride other than 1 ends PROGRAM           ``dw_stride_reject``         ``cp_mtab_verify_program``
 Chunks in the ring dispatch after RETIRE with SLOT   ``retire_queued``,           ``cp_cmd_status_slot``
                                                      ``slot_churn``
@@ -582,8 +654,9 @@ Logit bank freed                                     ``trace``                  
 
 Reset (Interface Specification section 10) is checked by the ``reset`` test, which resets the block with chunks and
 AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents, by ``reg_race``, which resets it
-during a LOAD and writes a register in the first cycle after reset, and by ``axi_stress``, which resets it with
-write bursts open under DRAM stalls. The ``dma``, ``seq`` and ``sig``
+during a LOAD and writes a register in the first cycle after reset, by ``axi_stress``, which resets it with
+write bursts open under DRAM stalls, and by ``reset_phases``, which resets it in eight phases and reads every register
+afterwards. The ``dma``, ``seq`` and ``sig``
 unit testbenches also reset their unit in mid-traffic. The performance targets of Interface Specification section 12 are measured by the ``perf`` and
 ``slot_swap`` tests and by the beam unit testbench, which compares each frame period exactly. These are measured
 values, not cover points, and each test fails when its limit is missed.

@@ -135,3 +135,6 @@ longint unsigned sum_vectors;
 longint unsigned pass_first_cycle;
 longint unsigned pass_last_cycle;
 longint unsigned cpl_event_cycles[$];
+
+// Weight areas placed outside the address plan, by slot, each WeightStride bytes long
+longint unsigned weight_area_moved[int unsigned];

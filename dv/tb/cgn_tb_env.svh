@@ -286,6 +286,12 @@ class cgn_tb_env;
       "axi_stress":  test_axi_stress();
       "soak":        test_soak();
       "err_timing":  test_err_timing();
+      "reg_map":     test_reg_map();
+      "ring_place":  test_ring_place();
+      "stale_fetch": test_stale_fetch();
+      "reset_phases": test_reset_phases();
+      "event_mask":  test_event_mask();
+      "slot_matrix": test_slot_matrix();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -298,5 +304,6 @@ class cgn_tb_env;
   `include "cgn_tb_stress_host.svh"
   `include "cgn_tb_tests_stress.svh"
   `include "cgn_tb_tests_errors.svh"
+  `include "cgn_tb_tests_edges.svh"
 
 endclass

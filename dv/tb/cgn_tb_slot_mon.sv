@@ -51,6 +51,9 @@ module cgn_tb_slot_mon
 
   // Weight area of a slot in the testbench address plan; -1 outside every area
   function automatic int area_of(longint unsigned addr);
+    foreach (weight_area_moved[s]) begin
+      if (addr >= weight_area_moved[s] && addr < weight_area_moved[s] + WeightStride) return int'(s);
+    end
     if (addr < WeightBase || addr >= WeightBase + WeightStride * 64'(Cfg.NumSlots)) return -1;
     return int'((addr - WeightBase) / WeightStride);
   endfunction
