@@ -207,7 +207,7 @@ Test                  Stimulus and expected result
                       so fetch bursts meet the ring end and the boundaries. Every sample and result area
                       straddles a 4 GiB boundary at a random beat. Lengths are 1, 2, the slot's limit, one
                       above it (PARAM) and random, and tags 0 and 0xFFFFFFFF are used.
-``stale_fetch``       Eight chunks are posted behind one doorbell and ENABLE is cleared as soon as SQ_HEAD
+``stale_fetch``       Eight chunks of 512 samples are posted behind one doorbell and ENABLE is cleared as soon as SQ_HEAD
                       moves, with only the two raw areas of the small build taken. After IDLE, SQ_HEAD must not
                       have moved. Then SQ_SIZE is written, and only the chunks posted after it may run. In a
                       second round a parked descriptor has a read error, which must give no DESC

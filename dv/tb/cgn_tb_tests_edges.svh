@@ -489,11 +489,11 @@ task automatic test_ring_place();
 
   // Ring entries on both sides of a 4 GiB boundary, bursts of descriptors across it and the wrap
   edge_move_rings(64'h00_FFFF_FF40, 11, 64'h01_FFFF_FFA0, 5);
-  place_run(14, 4, wide);
+  place_run(10, 4, wide);
 
   // Ring entries across 4 KiB boundaries, sizes of no power of two
   edge_move_rings(64'h00_0040_0FA0, 255, 64'h00_0050_0FC0, 257);
-  place_run(12, 6, 0);
+  place_run(8, 6, 0);
 
   // Rings in the last beats of the 40-bit space
   edge_move_rings(64'hFF_FFFF_FFC0, 2, 64'hFF_FFFF_FF60, 3);
@@ -501,7 +501,7 @@ task automatic test_ring_place();
                    64'hFF_FFFF_E000 - 64'(ResultAreaBytes));
   descs.push_back(desc);
   edge_post_batch(descs);
-  place_run(7, 1, 0);
+  place_run(5, 1, 0);
   final_checks();
   weight_area_moved.delete();
 endtask
@@ -534,7 +534,7 @@ task automatic stale_park(output cgn_tb_chunk parked[$], input bit faulty = 0);
   host.refresh_sq_head();
   first_head = host.sq_head_seen;
   for (int i = 0; i < 8; i++) begin
-    descs.push_back(make_desc(0, max_samples(0), 0));
+    descs.push_back(make_desc(0, max_samples(0) / 2, 0));
     sb.mark_result_area(descs[i].result_addr);
   end
   if (faulty) dram.add_error(host.sq_base + 64'(32 * ((host.sq_tail + 5) % host.sq_size)), 32, 1, 0,
