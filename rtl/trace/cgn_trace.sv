@@ -55,6 +55,8 @@ module cgn_trace
   localparam int unsigned MoveIdxBits = $clog2(BeatBits);
   localparam int unsigned BeatDepth = 4;
   localparam int unsigned CountWidth = $clog2(BeatDepth + 1);
+  localparam int unsigned BufDepth = (Cfg.MaxFrames + BeatBytes - 1) / BeatBytes;
+  localparam int unsigned BufAddrWidth = $clog2(BufDepth);
   localparam int unsigned PendWidth = 3;
   localparam int unsigned QualShift = 5;
 
@@ -67,13 +69,20 @@ module cgn_trace
   typedef logic [FrameWidth-1:0] count_t;
   typedef logic [ClassWidth-1:0] class_t;
   typedef logic [RankWidth-1:0] rank_t;
+  typedef logic [BufAddrWidth-1:0] buf_addr_t;
+
+  typedef struct packed {
+    logic [BeatBits-1:0] data;
+    logic                last;
+  } beat_t;
 
   typedef enum logic [2:0] {
     TraceIdle,
     TraceWalk,
     TraceCheck,
+    TraceFill,
     TraceReq,
-    TraceData,
+    TraceSend,
     TraceWait
   } trace_state_e;
 
@@ -130,14 +139,32 @@ module cgn_trace
   logic                             beat_push;
   logic                             beat_last;
   logic            [  BeatBits-1:0] beat_data;
-  logic                             beat_ready;
-  logic            [CountWidth-1:0] beat_count;
-  cgn_dma_wdata_t                   beat_in;
-  logic                             section_end;
-  logic                             section_done_q;
+  logic                             fill_end;
+  logic                             fill_done_q;
   logic                             fwd_idle;
-  logic            [BeatsWidth-1:0] beats_sent_q;
+  logic            [BeatsWidth-1:0] beats_made_q;
   logic            [BeatsWidth-1:0] section_beats;
+
+  // Section buffer and write-out
+  logic                             buf_we_q;
+  buf_addr_t                        buf_wr_addr_q;
+  logic            [  BeatBits-1:0] buf_wr_data_q;
+  logic            [  BeatBits-1:0] buf_rd_data;
+  logic            [BufAddrWidth:0] out_index_q;
+  logic                             out_read;
+  logic                             out_room;
+  logic                             buf_rd_en_q;
+  buf_addr_t                        buf_rd_addr_q;
+  logic                             buf_rd_last_q;
+  logic                             buf_data_valid_q;
+  logic                             buf_data_last_q;
+  logic                             send_end;
+  logic                             burst_open_q;
+  beat_t                            beat_in;
+  beat_t                            beat_out;
+  logic                             beat_ready;
+  logic                             beat_valid;
+  logic            [CountWidth-1:0] beat_count;
 
   logic                             req_fire;
   logic                             wdat_fire;
@@ -212,7 +239,8 @@ module cgn_trace
   assign wrsp_fire        = res_wrsp_valid_i && res_wrsp_ready_o;
   assign res_wrsp_ready_o = 1'b1;
   assign section_beats    = beats_of(section_q, bases_q, chunk_q.frames);
-  assign section_end      = wdat_fire && res_wdat_o.last;
+  assign fill_end         = beat_push && beat_last;
+  assign send_end         = (state_q == TraceSend) && (BeatsWidth'(out_index_q) == section_beats);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,7 +248,7 @@ module cgn_trace
       section_q      <= SectionBases;
       err_q          <= 1'b0;
       bank_freed_q   <= 1'b0;
-      section_done_q <= 1'b0;
+      fill_done_q    <= 1'b0;
     end else begin
       unique case (state_q)
         TraceIdle: begin
@@ -241,31 +269,34 @@ module cgn_trace
             err_q   <= 1'b1;
             state_q <= TraceWait;
           end else begin
+            state_q <= TraceFill;
+          end
+        end
+        TraceFill: begin
+          if (section_beats == '0) begin
+            if (section_q == SectionMoves) begin
+              state_q <= TraceWait;
+            end else begin
+              section_q <= section_e'(section_q + 1'b1);
+            end
+          end else if ((fill_end || fill_done_q || err_q) && fwd_idle) begin
             state_q <= TraceReq;
           end
         end
         TraceReq: begin
           if (err_q) begin
             state_q <= TraceWait;
-          end else if (pending_q != '0) begin
-            state_q <= TraceReq;
-          end else if (section_beats == '0) begin
-            if (section_q == SectionMoves) begin
-              state_q <= TraceWait;
-            end else begin
-              section_q <= section_e'(section_q + 1'b1);
-            end
           end else if (req_fire) begin
-            state_q <= TraceData;
+            state_q <= TraceSend;
           end
         end
-        TraceData: begin
-          if ((section_end || section_done_q) && fwd_idle) begin
+        TraceSend: begin
+          if (send_end) begin
             if (section_q == SectionMoves) begin
               state_q <= TraceWait;
             end else begin
               section_q <= section_e'(section_q + 1'b1);
-              state_q   <= TraceReq;
+              state_q   <= TraceFill;
             end
           end
         end
@@ -277,10 +308,10 @@ module cgn_trace
         default: state_q <= TraceIdle;
       endcase
 
-      if (state_q != TraceData) begin
-        section_done_q <= 1'b0;
-      end else if (section_end) begin
-        section_done_q <= 1'b1;
+      if (state_q != TraceFill) begin
+        fill_done_q <= 1'b0;
+      end else if (fill_end) begin
+        fill_done_q <= 1'b1;
       end
       if (wrsp_fire && res_wrsp_i.err) begin
         err_q <= 1'b1;
@@ -370,9 +401,8 @@ module cgn_trace
   // ---------------------------------------------------------------------------
   // Forward pass: path, log-probability, quality
   // ---------------------------------------------------------------------------
-  // Two free beat slots are kept, one for a beat completing in the pipeline
-  assign fwd_issue = (state_q == TraceData) && (fwd_issue_q != chunk_q.frames) &&
-                     (beats_sent_q != section_beats) && (beat_count <= CountWidth'(BeatDepth - 2));
+  assign fwd_issue = (state_q == TraceFill) && !err_q && (fwd_issue_q != chunk_q.frames) &&
+                     (beats_made_q != section_beats);
   assign fwd_idle = !(fwd_issue || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -383,7 +413,7 @@ module cgn_trace
       p3_valid_q  <= 1'b0;
       p4_valid_q  <= 1'b0;
     end else begin
-      if (req_fire) begin
+      if (state_q != TraceFill) begin
         fwd_issue_q <= '0;
       end else if (fwd_issue) begin
         fwd_issue_q <= fwd_issue_q + 1'b1;
@@ -456,52 +486,134 @@ module cgn_trace
       end
     end
     if (beat_push) begin
-      beat_last = (beats_sent_q + 1'b1 == section_beats);
+      beat_last = (beats_made_q + 1'b1 == section_beats);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       placed_q     <= '0;
-      beats_sent_q <= '0;
-    end else if (req_fire) begin
+      beats_made_q <= '0;
+    end else if (state_q != TraceFill) begin
       placed_q     <= '0;
-      beats_sent_q <= '0;
+      beats_made_q <= '0;
     end else begin
       if (p4_valid_q && p4_base_q && section_q != SectionMoves) begin
         placed_q <= placed_q + 1'b1;
       end
       if (beat_push) begin
-        beats_sent_q <= beats_sent_q + 1'b1;
+        beats_made_q <= beats_made_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (req_fire || beat_push) begin
+    if ((state_q != TraceFill) || beat_push) begin
       beat_q <= '0;
     end else begin
       beat_q <= beat_data;
     end
   end
 
-  assign beat_in = '{data: beat_data, strb: '1, last: beat_last};
+  // ---------------------------------------------------------------------------
+  // Section buffer
+  // ---------------------------------------------------------------------------
+  // A section is held whole before its request goes out, so that its beats
+  // follow the request at one per cycle and never hold the write channel of
+  // the DMA. The macro pins are driven from registers of their own.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      buf_we_q <= 1'b0;
+    end else begin
+      buf_we_q <= beat_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_push) begin
+      buf_wr_addr_q <= buf_addr_t'(beats_made_q);
+      buf_wr_data_q <= beat_data;
+    end
+  end
+
+  cgn_ram_1r1w #(
+      .Width(BeatBits),
+      .Depth(BufDepth)
+  ) u_buf (
+      .clk_i    (clk_i),
+      .rd_en_i  (buf_rd_en_q),
+      .rd_addr_i(buf_rd_addr_q),
+      .rd_data_o(buf_rd_data),
+      .wr_en_i  (buf_we_q),
+      .wr_addr_i(buf_wr_addr_q),
+      .wr_data_i(buf_wr_data_q)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Write-out
+  // ---------------------------------------------------------------------------
+  // Reads start once the request is valid, since it cannot be withdrawn, and
+  // a read is started only while the beat FIFO has room for it and for the
+  // two reads still in flight.
+  assign out_room = (32'(beat_count) + 32'(buf_rd_en_q) + 32'(buf_data_valid_q)) < BeatDepth;
+  assign out_read = (((state_q == TraceReq) && res_req_valid_o) || (state_q == TraceSend)) &&
+                    (BeatsWidth'(out_index_q) != section_beats) && out_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_index_q      <= '0;
+      buf_rd_en_q      <= 1'b0;
+      buf_rd_last_q    <= 1'b0;
+      buf_data_valid_q <= 1'b0;
+      buf_data_last_q  <= 1'b0;
+      burst_open_q     <= 1'b0;
+    end else begin
+      if (state_q == TraceFill) begin
+        out_index_q <= '0;
+      end else if (out_read) begin
+        out_index_q <= out_index_q + 1'b1;
+      end
+      buf_rd_en_q      <= out_read;
+      buf_data_valid_q <= buf_rd_en_q;
+      buf_data_last_q  <= buf_rd_last_q;
+      if (out_read) begin
+        buf_rd_last_q <= (BeatsWidth'(out_index_q) + 1'b1 == section_beats);
+      end
+      if (req_fire) begin
+        burst_open_q <= 1'b1;
+      end else if (wdat_fire && res_wdat_o.last) begin
+        burst_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_read) begin
+      buf_rd_addr_q <= buf_addr_t'(out_index_q);
+    end
+  end
+
+  assign beat_in = '{data: buf_rd_data, last: buf_data_last_q};
 
   cgn_fifo #(
-      .T    (cgn_dma_wdata_t),
+      .T    (beat_t),
       .Depth(BeatDepth)
   ) u_beats (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (beat_push),
+      .in_valid_i (buf_data_valid_q),
       .in_ready_o (beat_ready),
       .in_data_i  (beat_in),
-      .out_valid_o(res_wdat_valid_o),
-      .out_ready_i(res_wdat_ready_i),
-      .out_data_o (res_wdat_o),
+      .out_valid_o(beat_valid),
+      .out_ready_i(res_wdat_ready_i && burst_open_q),
+      .out_data_o (beat_out),
       .count_o    (beat_count)
   );
+
+  // Beats read ahead of the request wait until it is accepted
+  assign res_wdat_valid_o = beat_valid && burst_open_q;
+  assign res_wdat_o       = '{data: beat_out.data, strb: '1, last: beat_out.last};
 
   // ---------------------------------------------------------------------------
   // Requests, bank release, completion
@@ -517,8 +629,9 @@ module cgn_trace
 
   // The logit bank is released once the quality section is past, or skipped
   assign bank_free_valid_o = !bank_freed_q &&
-                             (((state_q == TraceData) && section_q == SectionMoves) ||
+                             (((state_q == TraceFill) && section_q == SectionMoves) ||
                               ((state_q == TraceReq) && section_q == SectionMoves) ||
+                              ((state_q == TraceSend) && section_q == SectionMoves) ||
                               (state_q == TraceWait));
   assign bank_free_bank_o = chunk_q.bank;
 
@@ -539,7 +652,18 @@ module cgn_trace
     wrsp_fire |-> res_wrsp_i.ctx == chunk_q.chunk.ctx);
 
   a_beat_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> beat_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_data_valid_q |-> beat_ready);
+
+  a_buf_depth :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == TraceFill |-> 32'(section_beats) <= BufDepth);
+
+  a_one_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_fire |-> !burst_open_q);
+
+  a_burst_drained :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    wdat_fire && res_wdat_o.last |-> beat_count == 1 && !buf_rd_en_q && !buf_data_valid_q);
 
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -578,7 +702,7 @@ module cgn_trace
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |=> !done_valid_o);
 
   a_no_data_outside :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> state_q == TraceData);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_push |-> state_q == TraceFill);
 `endif
 
 endmodule
