@@ -11,6 +11,12 @@ module tb_cgn_trace;
   localparam longint Watchdog = 3_000_000;
   localparam int NumChunks = 40;
 
+  // A buffered request has every beat ready once it is accepted. Its last beat
+  // is due BurstSlack cycles after the beat count, one cycle for the buffer
+  // read and one for the output register, plus any cycle in which a beat was
+  // offered and refused.
+  localparam int BurstSlack = 2;
+
   // ---------------------------------------------------------------------------
   // Clock, reset, watchdog
   // ---------------------------------------------------------------------------
@@ -139,10 +145,55 @@ module tb_cgn_trace;
   logic           bank_free_last;
   int             done_seen;
   cgn_lane_done_t done_last;
+  logic           wdat_always;
 
   always @(negedge clk) begin
     req_ready  = ($urandom_range(3) != 0);
-    wdat_ready = ($urandom_range(3) != 0);
+    wdat_ready = wdat_always || ($urandom_range(3) != 0);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Write latency of every request
+  // ---------------------------------------------------------------------------
+  logic   burst_open;
+  longint burst_start;
+  int     burst_beats;
+  int     burst_stalls;
+  int     bursts_late;
+  int     beats_early;
+  int     bursts_timed;
+  int     worst_excess;
+  int     worst_excess_all;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      burst_open = 1'b0;
+    end else begin
+      if (burst_open && wdat_valid && !wdat_ready) begin
+        burst_stalls++;
+      end
+      if (req_valid && req_ready) begin
+        burst_open   = 1'b1;
+        burst_start  = cycle;
+        burst_beats  = int'(req.beats);
+        burst_stalls = 0;
+      end
+      if (wdat_valid && wdat_ready) begin
+        if (!burst_open) begin
+          beats_early++;
+        end else if (wdat.last) begin
+          int excess;
+          excess = int'(cycle - burst_start) - burst_beats - burst_stalls;
+          if (excess > worst_excess) worst_excess = excess;
+          if (excess > worst_excess_all) worst_excess_all = excess;
+          if (excess > BurstSlack) begin
+            bursts_late++;
+          end
+          bursts_timed++;
+          burst_open = 1'b0;
+        end
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -222,7 +273,7 @@ module tb_cgn_trace;
   endfunction
 
   task automatic run_chunk(int index, int frames, int width, int bank, int slot, int ctx,
-                           int err_mode);
+                           int err_mode, logic full_rate);
     cgn_lane_start_t s;
     int path[MaxFrames];
     int bases;
@@ -328,6 +379,7 @@ module tb_cgn_trace;
       repeat (drop_beats) void'(exp_beat.pop_back());
     end
     total_beats = exp_beat.size();
+    wdat_always = full_rate;
 
     // Back-pointer writes with gaps, then the done record
     for (int f = 0; f < frames; f++) begin
@@ -343,6 +395,9 @@ module tb_cgn_trace;
     seen_req.delete();
     seen_beat.delete();
     requests            = 0;
+    bursts_late         = 0;
+    beats_early         = 0;
+    worst_excess        = 0;
     bp_free_seen        = 0;
     bank_free_seen      = 0;
     done_seen           = 0;
@@ -425,6 +480,14 @@ module tb_cgn_trace;
           beat_errors,
           total_beats
           ));
+    check(bursts_late == 0 && beats_early == 0, $sformatf(
+          "chunk %0d: %0d requests ended more than %0d cycles after their beats (worst %0d), %0d beats before a request",
+          index,
+          bursts_late,
+          BurstSlack,
+          worst_excess,
+          beats_early
+          ));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -446,6 +509,9 @@ module tb_cgn_trace;
     ctx_err  = '0;
     requests = 0;
     fail_request = -1;
+    wdat_always = 1'b0;
+    bursts_timed = 0;
+    worst_excess_all = 0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     repeat (2) @(negedge clk);
@@ -457,8 +523,11 @@ module tb_cgn_trace;
       frames   = (k < frame_list.size()) ? frame_list[k] : int'($urandom_range(1, 1024));
       err_mode = (k % 5 == 3) ? 1 : (k % 5 == 4) ? 2 : 0;
       run_chunk(k, frames, int'($urandom_range(1, 32)), k % 2, int'($urandom_range(3)),
-                int'($urandom_range(15)), err_mode);
+                int'($urandom_range(15)), err_mode, k % 3 == 2);
     end
+
+    $display("write latency: %0d requests, last beat at most %0d cycles past the beat count and stalls",
+             bursts_timed, worst_excess_all);
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin
