@@ -58,8 +58,8 @@ cgn_vpu     Post-processing (bias, requantization, activation, residual),   Two 
             depthwise engine, logits                                        window
 cgn_beam    Log-softmax, candidate generation with fold, sorted queue       Two logit banks per lane
             (one per lane)
-cgn_trace   Back-pointers, traceback, qualities, moves, result writes       Two 32 KiB back-pointer banks per
-            (one per lane)                                                  lane
+cgn_trace   Back-pointers, traceback, qualities, moves, result writes       Two 32 KiB back-pointer banks and
+            (one per lane)                                                  a 1 KiB section buffer per lane
 ==========  ==============================================================  ===================================
 
 Shared definitions live in two packages. cgn_pkg holds the configuration struct, the DRAM formats, the layer record,
@@ -189,6 +189,15 @@ inserts it in score order with one compare against every entry and a shift. It m
 an entry, which after the fold happens only on a hash collision, and stalls for it. One word of back-pointers is
 written per frame. After the last frame the trace unit walks the back-pointers from the best survivor, one step per
 cycle, and writes the bases, qualities and move table.
+
+The trace unit builds each result section (bases, qualities or moves) in a forward pass at one frame per cycle, so a
+section of few beats can take up to 1,024 cycles to build. Its beats are collected in a section buffer of 32 beats,
+one whole section, and the section's write request is issued only once the section is complete. While the request
+waits, the first beats are read ahead into a four-beat FIFO. The beats then follow the request's acceptance at one
+per cycle, and the last beat is accepted no later than the beat count plus 2 cycles after the request, plus one cycle
+for every cycle in which a beat is refused. A result burst therefore never holds the shared write-data channel of
+cgn_dma against a completion write or the other lane. The next section is built while the response of the previous
+one is awaited.
 
 6 Model Slots
 =============

@@ -574,6 +574,7 @@ MaxFrames frames                                     ``trace``                  
 Status BUS from a context error or a failed write    ``trace``                    ``cp_trace_bus_status``
 Data beats under backpressure                        ``trace``                    ``cp_trace_data_stall``
 Request under backpressure                           ``trace``                    ``cp_trace_request_stall``
+Result beats follow their request at one per cycle   ``trace``                    none
 Logit bank freed                                     ``trace``                    ``cp_trace_bank_free``
 ===================================================  ===========================  ===================================
 
