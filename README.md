@@ -122,7 +122,7 @@ following table. "Buffered" is the worst slack after the report's own `repair_de
 | cgn_spad | 217,878 | 11,246 | 128 | +1,305 | +1,305 | `make synth-cgn_spad` |
 | cgn_mxu_row | 42,719 | 4,032 | 0 | +751 | +751 | `make synth-cgn_mxu_row` |
 | cgn_mxu without rows | 111,306 | 67,607 | 256 | -2,537 | +786 | `make synth-cgn_mxu` |
-| cgn_trace | 36,181 | 4,674 | 64 | +588 | not run | `make synth SYN_UNITS=cgn_trace` |
+| cgn_trace | 36,904 | 4,959 | 70 | +596 | +596 | `make synth-cgn_trace` |
 | cgn_beam (Q5.13 search) | 256,496 | 16,495 | 32 | +683 | not run | `make synth SYN_UNITS=cgn_beam` |
 
 The whole of cgn_mxu is 2,845,322 cells and 325,655 flops. cgn_mtab, cgn_cmd, cgn_regs, cgn_sig, cgn_dma and cgn_spad
@@ -143,7 +143,7 @@ At the place-and-route size, `make pnr` was run to the stages in the following t
 | cgn_dma | floorplan | 66,053 | +1,011 | |
 | cgn_spad | floorplan | | +1,341 | Before the fifth shared stream |
 | cgn_beam | floorplan | 283,452 | +517 | Q5.16 search |
-| cgn_trace | floorplan | 40,467 | +588 | |
+| cgn_trace | floorplan | 40,467 | +588 | Before the section buffer |
 
 ## Known issues
 
