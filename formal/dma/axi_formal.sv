@@ -205,7 +205,6 @@ module axi_formal
       // the W buffer holds its beats in place until each is taken
       assert (u_dma.u_wr.u_w.count_q <= 2'd2);
       assert (u_dma.u_wr.u_w.write_ptr_q == (u_dma.u_wr.u_w.read_ptr_q ^ u_dma.u_wr.u_w.count_q[0]));
-
     end
   end
 
