@@ -606,4 +606,21 @@ Proof                                            Property
 ``formal/beam/cgn_beam_queue.sby``               Queue sorted, unique hashes, merge bookkeeping
 ``formal/beam/cgn_beam_queue_cover.sby``         Reachability of the queue's merge and drop cases
 ``formal/mtab/refs.sby``                         Slot reference counts
+``formal/dma/split.sby``                         Bursts cover the request exactly and never cross 4 KiB
+``formal/dma/axi.sby``                           AW, W and AR held with their payload until ready
+``formal/dma/bursts.sby``                        AWLEN + 1 W beats per write burst, WLAST on the last beat only
+``formal/regs/cgn_regs_axi.sby``                 B and R held with their payload until ready, one response per
+                                                 request, OKAY or SLVERR as in the access rules of section 4.1 of
+                                                 the Interface Specification
+``formal/cmd/rings.sby``                         SQ and CQ pointers within every allowed ring size, descriptors
+                                                 fetched once each in ring order from head towards tail,
+                                                 completions written at the tail, no ring full and empty at once
+``formal/mutants/m25.sby``                       cgn_mtab and mutant M25 equivalent at the default configuration
 ===============================================  ==================================================================
+
+The register, ring and AXI proofs assume that the other side of each interface behaves as specified. Ring sizes
+and bases change only while the block is disabled and idle, the host moves SQ_TAIL only into free entries and
+CQ_HEAD only over written entries, responses arrive only for requests made, and clients hold a non-empty aligned
+request until it is taken. Each of these proofs and the proof of M25 is closed by induction, so none is bounded.
+The ring proof is built with a reorder buffer of four entries, because the ring pointers see the depth only as the
+number of descriptors that can be reserved.
