@@ -424,19 +424,36 @@ Bits       Field         Description
 7.3 Verify checks
 -----------------
 
-VERIFY passes when both CRCs match and the program obeys every rule below. Otherwise the load result is CRC (a CRC
-differs) or PROGRAM (a rule is broken).
+VERIFY passes when both CRCs match and the program obeys every rule below. The load result is PROGRAM when a rule
+is broken, whether or not a CRC differs as well, and CRC when every rule holds and a CRC differs. The rules are
+known when the VERIFY starts, so a VERIFY that ends PROGRAM reads no weights.
 
 * The magic is correct, array_dim equals ArrayDim and layers is 1 to MaxLayers.
-* Every field is in the range of section 7.2, layer 0 has cin = 1, each later layer's cin equals the previous cout,
-  and the final layer has cout = 5.
+* weight_bytes is a multiple of 32, and weight_addr is 32-byte aligned with bits 63:40 zero.
+* Every field is in the range of section 7.2, and bits 255:202 of every record are zero. The depthwise fields are
+  checked in DWPW layers only. Layer 0 has cin = 1, each later layer's cin equals the previous cout, and the final
+  layer has cout = 5.
 * A DWPW layer has kernel 1, stride 1, dilation 1 and pad 0 for its pointwise part, and dw_pad at most
   (dw_kernel - 1) x dw_dilation. A DWPW layer with any other stride gives PROGRAM. Any cin from 1 to 256 is accepted.
 * Residual is used only with cout of at least ArrayDim.
-* Region bases are multiples of ArrayDim, and every region, sized for MaxSamples samples, ends at or below the
-  staging area (section 8.1). The depthwise region is sized as T
-  steps of ceil(cin / A) x A bytes when the layer's input length T for MaxSamples samples is at most AccDepth, and as
-  2 x AccDepth steps otherwise, because a layer of one time block writes only the first half.
+* Region bases are multiples of ArrayDim, and every region ends at or below the staging area (section 8.1).
+* Within one layer, the output region does not overlap the input, residual or depthwise region, and the depthwise
+  region does not overlap the input region. Two regions overlap when they share a byte, so a region may end where
+  another starts. The residual region may overlap the input region.
+
+The rules take the regions of each layer at the sizes given in the following table. T_in and T_out are the layer's
+input and output lengths for a chunk of MaxSamples samples (section 8.2), and R(C) is the row bytes of a map of C
+channels (section 8.1). The depthwise region holds T_in steps when T_in is at most AccDepth and 2 x AccDepth steps
+otherwise, because a layer of one time block writes only the first half.
+
+===========  ========  ======================================  ================================================
+Region       Base      Bytes                                   Checked in
+===========  ========  ======================================  ================================================
+Input        in_base   T_in x R(cin)                           Every layer but layer 0
+Output       out_base  T_out x R(cout)                         Every layer but the final one
+Residual     res_base  T_out x R(cout)                         Layers with residual set, except the final one
+Depthwise    dw_base   steps x ceil(cin / A) x A               DWPW layers
+===========  ========  ======================================  ================================================
 
 The slot's sample limit, min(MaxSamples, MaxFrames x product of the strides), is computed by VERIFY.
 

@@ -434,6 +434,14 @@ Load of one slot while another runs                  ``slot_swap``,             
                                                      ``slot_churn``
 DWPW of any channel count passes VERIFY              ``dw_narrow``                ``cp_seq_dwpw``
 DWPW with stride other than 1 ends PROGRAM           ``dw_stride_reject``         ``cp_mtab_verify_program``
+Regions of a layer that share a byte end PROGRAM     ``mtab``,                    none
+                                                     ``model_selftest``
+Regions of a layer that only touch pass VERIFY       ``mtab``,                    none
+                                                     ``model_selftest``
+Reserved record or weight_addr bits end PROGRAM      ``mtab``,                    none
+                                                     ``model_selftest``
+A broken rule with a CRC that differs ends PROGRAM   ``mtab``,                    none
+                                                     ``model_selftest``
 Chunks in the ring dispatch after RETIRE with SLOT   ``retire_queued``,           ``cp_cmd_status_slot``
                                                      ``slot_churn``
 ===================================================  ===========================  ===================================

@@ -525,7 +525,7 @@ void test_verify() {
       {"depthwise base off ArrayDim", 2, [](Layer& l) { l.dw_base += 16; }, kLoadProgram},
       {"depthwise region past the staging area", 3, [](Layer& l) { l.dw_base = 0xD0000; },
        kLoadProgram},
-      {"CONV stride 2 stays legal", 0, [](Layer& l) { l.stride = 2; }, kLoadOk},
+      {"CONV stride 6 stays legal", 0, [](Layer& l) { l.stride = 6; }, kLoadOk},
   };
   for (const Edit& edit : edits) {
     ModelImage image = built;
@@ -543,6 +543,156 @@ void test_verify() {
   flip ^= 1;
   dram_write(model_addr + kModelQualOffset, &flip, 1);
   expect_eq(program_check(model_addr, cfg).result, kLoadCrc, "quality table changed after the CRC");
+
+  // A broken rule outranks a CRC that differs as well
+  image = built;
+  image.layers[1].stride = 2;
+  model_write(model_addr, image);
+  dram_write(model_addr + kModelQualOffset, &flip, 1);
+  expect_eq(program_check(model_addr, cfg).result, kLoadProgram, "broken rule and CRC differ");
+
+  // Reserved bits of a record and of weight_addr, with the program CRC written after the edit
+  struct Bit {
+    const char* what;
+    unsigned byte;
+    uint8_t mask;
+  };
+  const Bit bits[] = {
+      {"record bit 202", kModelLayerOffset + 32 * 2 + 25, 0x04},
+      {"record bit 255", kModelLayerOffset + 32 * 0 + 31, 0x80},
+      {"weight_addr bit 40", 29, 0x01},
+      {"weight_addr bit 63", 31, 0x80},
+  };
+  for (const Bit& bit : bits) {
+    image = built;
+    model_write(model_addr, image);
+    uint8_t bytes[kModelImageBytes];
+    dram_read(model_addr, bytes, sizeof(bytes));
+    bytes[bit.byte] |= bit.mask;
+    std::vector<uint8_t> program(bytes + kModelLayerOffset,
+                                 bytes + kModelLayerOffset + 32 * image.header.layers);
+    program.insert(program.end(), bytes + kModelQualOffset, bytes + kModelQualOffset + 256);
+    uint32_t crc = crc32(program.data(), program.size());
+    for (unsigned i = 0; i < 4; ++i) bytes[8 + i] = uint8_t(crc >> (8 * i));
+    dram_write(model_addr, bytes, sizeof(bytes));
+    VerifyOutcome outcome = program_check(model_addr, cfg);
+    expect_eq(outcome.result, kLoadProgram, std::string(bit.what) + " set (" + outcome.reason + ")");
+  }
+}
+
+// -----------------------------------------------------------------------------
+// VERIFY region overlaps within one layer
+// -----------------------------------------------------------------------------
+Layer test_layer(unsigned op, unsigned cin, unsigned cout, unsigned stride, unsigned residual) {
+  Layer layer;
+  layer.op = op;
+  layer.cin = cin;
+  layer.cout = cout;
+  layer.stride = stride;
+  layer.residual = residual;
+  layer.dw_kernel = 3;
+  layer.dw_dilation = 1;
+  layer.dw_pad = 1;
+  return layer;
+}
+
+// Layer 0 takes MaxSamples to 1,707 steps of 3 channels, so a packed map of 3 channels
+// is 5,121 bytes and ends one byte into the next word at both array sizes
+VerifyOutcome overlap_case(const BuildCfg& cfg, Layer middle, uint32_t l0_in, uint32_t l0_out,
+                           uint32_t final_out) {
+  const uint64_t model_addr = 0x10000000;
+  ModelImage image;
+  image.header.array_dim = cfg.array_dim;
+  image.header.weight_addr = 0x20000000;
+  image.header.weight_bytes = 0;
+  image.header.weight_crc = crc32(nullptr, 0);
+  Layer first = test_layer(kOpConv, 1, 3, 3, 0);
+  first.in_base = l0_in;
+  first.out_base = l0_out;
+  Layer last = test_layer(kOpConv, middle.cout, kNumClasses, 1, 0);
+  last.in_base = middle.out_base;
+  last.out_base = final_out;
+  image.layers = {first, middle, last};
+  model_write(model_addr, image);
+  return program_check(model_addr, cfg);
+}
+
+void test_verify_regions() {
+  const BuildCfg configs[2] = {{64, 1u << 20, 16, 512}, {16, 1u << 16, 2, 512}};
+  for (const BuildCfg& cfg : configs) {
+    const unsigned a = cfg.array_dim;
+    auto up = [a](uint64_t bytes) { return uint32_t((bytes + a - 1) / a * a); };
+    const uint32_t packed = 3 * 1707;
+    const uint32_t wide = a * 1707;
+    const uint32_t strided = a * 854;
+    const uint32_t depthwise = a * 1024;
+    const std::string name = " (A " + std::to_string(a) + ")";
+
+    struct Case {
+      const char* what;
+      Layer layer;
+      const char* reason;
+    };
+    std::vector<Case> cases;
+    Layer layer = test_layer(kOpConv, 3, a, 1, 0);
+    layer.in_base = 0;
+    layer.out_base = packed - 1;
+    layer.out_base -= layer.out_base % a;
+    cases.push_back({"output one byte into input", layer, "output overlaps input"});
+    layer.out_base = 0;
+    layer.in_base = wide;
+    cases.push_back({"output ending at input", layer, ""});
+
+    layer = test_layer(kOpConv, 3, a, 2, 1);
+    layer.res_base = 0;
+    layer.out_base = strided - a;
+    layer.in_base = up(2 * strided);
+    cases.push_back({"output one word into residual", layer, "output overlaps residual"});
+    layer.out_base = strided;
+    cases.push_back({"output starting at residual end", layer, ""});
+    layer.out_base = 0;
+    layer.res_base = strided;
+    cases.push_back({"output ending at residual", layer, ""});
+    layer.in_base = strided;
+    layer.res_base = strided;
+    cases.push_back({"residual on the input", layer, ""});
+
+    layer = test_layer(kOpDwpw, 3, 3, 1, 0);
+    layer.out_base = 0;
+    layer.dw_base = packed - packed % a;
+    layer.in_base = up(packed) + depthwise;
+    cases.push_back({"depthwise one byte into output", layer, "output overlaps depthwise"});
+    layer.dw_base = 0;
+    layer.out_base = depthwise;
+    layer.in_base = depthwise + up(packed);
+    cases.push_back({"depthwise ending at output", layer, ""});
+
+    layer.in_base = 0;
+    layer.dw_base = packed - packed % a;
+    layer.out_base = up(packed) + depthwise;
+    cases.push_back({"input one byte into depthwise", layer, "depthwise overlaps input"});
+    layer.dw_base = 0;
+    layer.in_base = depthwise;
+    layer.out_base = depthwise + up(packed);
+    cases.push_back({"depthwise ending at input", layer, ""});
+
+    for (const Case& c : cases) {
+      VerifyOutcome outcome = overlap_case(cfg, c.layer, 0, c.layer.in_base, c.layer.in_base);
+      expect_eq(outcome.result, c.reason[0] ? kLoadProgram : kLoadOk,
+                std::string(c.what) + name + " (" + outcome.reason + ")");
+      if (c.reason[0]) {
+        expect(outcome.reason == c.reason, std::string(c.what) + name + " reason " + outcome.reason);
+      }
+    }
+
+    // Layer 0 input and final output are never checked, so both may sit on other regions
+    layer = test_layer(kOpConv, 3, a, 1, 0);
+    layer.out_base = 0;
+    layer.in_base = wide;
+    VerifyOutcome outcome = overlap_case(cfg, layer, wide, wide, 0);
+    expect_eq(outcome.result, kLoadOk, "layer 0 input and final output ignored" + name + " (" +
+                                           outcome.reason + ")");
+  }
 }
 
 // -----------------------------------------------------------------------------
@@ -591,6 +741,7 @@ int main(int argc, char** argv) {
   test_result_area();
   test_decoder();
   test_verify();
+  test_verify_regions();
   test_builders();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;

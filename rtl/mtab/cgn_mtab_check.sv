@@ -92,6 +92,7 @@ module cgn_mtab_check
     fields_ok = 1'b1;
 
     // ranges
+    if (rec_i.reserved != '0) fields_ok = 1'b0;
     if (rec_i.op != OpConv && rec_i.op != OpDwpw) fields_ok = 1'b0;
     if (rec_i.act != ActNone && rec_i.act != ActRelu && rec_i.act != ActTable) fields_ok = 1'b0;
     if (rec_i.kernel == '0) fields_ok = 1'b0;
@@ -279,10 +280,23 @@ module cgn_mtab_check
   end
 
   // ---------------------------------------------------------------------------
-  // Stage D: regions below the staging area
+  // Stage D: regions below the staging area and apart from each other
   // ---------------------------------------------------------------------------
-  function automatic logic fits(logic [19:0] base, size_t size);
-    return (size_t'(base) + size) <= size_t'(StagingBase);
+  // The sums cannot wrap, because a row is at most 512 bytes and a region at most
+  // MaxSamples steps long.
+  size_t in_end;
+  size_t out_end;
+  size_t res_end;
+  size_t dw_end;
+
+  assign in_end  = size_t'(c_in_base_q) + c_in_size_q;
+  assign out_end = size_t'(c_out_base_q) + c_out_size_q;
+  assign res_end = size_t'(c_res_base_q) + c_out_size_q;
+  assign dw_end  = size_t'(c_dw_base_q) + c_dw_size_q;
+
+  function automatic logic overlap(logic [19:0] base_a, size_t end_a, logic [19:0] base_b,
+                                   size_t end_b);
+    return (size_t'(base_a) < end_b) && (size_t'(base_b) < end_a);
   endfunction
 
   logic regions_ok;
@@ -290,10 +304,26 @@ module cgn_mtab_check
 
   always_comb begin
     regions_ok = 1'b1;
-    if (c_need_in_q && !fits(c_in_base_q, c_in_size_q)) regions_ok = 1'b0;
-    if (c_need_out_q && !fits(c_out_base_q, c_out_size_q)) regions_ok = 1'b0;
-    if (c_need_res_q && !fits(c_res_base_q, c_out_size_q)) regions_ok = 1'b0;
-    if (c_need_dw_q && !fits(c_dw_base_q, c_dw_size_q)) regions_ok = 1'b0;
+
+    // staging area
+    if (c_need_in_q && in_end > size_t'(StagingBase)) regions_ok = 1'b0;
+    if (c_need_out_q && out_end > size_t'(StagingBase)) regions_ok = 1'b0;
+    if (c_need_res_q && res_end > size_t'(StagingBase)) regions_ok = 1'b0;
+    if (c_need_dw_q && dw_end > size_t'(StagingBase)) regions_ok = 1'b0;
+
+    // overlaps within the layer
+    if (c_need_out_q && c_need_in_q && overlap(c_out_base_q, out_end, c_in_base_q, in_end)) begin
+      regions_ok = 1'b0;
+    end
+    if (c_need_out_q && c_need_res_q && overlap(c_out_base_q, out_end, c_res_base_q, res_end)) begin
+      regions_ok = 1'b0;
+    end
+    if (c_need_out_q && c_need_dw_q && overlap(c_out_base_q, out_end, c_dw_base_q, dw_end)) begin
+      regions_ok = 1'b0;
+    end
+    if (c_need_dw_q && c_need_in_q && overlap(c_dw_base_q, dw_end, c_in_base_q, in_end)) begin
+      regions_ok = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -218,7 +218,8 @@ module cgn_mtab_engine
                   (beat_hdr.layers != '0) &&
                   (beat_hdr.layers <= 8'(MaxLayers)) &&
                   (beat_hdr.weight_bytes[4:0] == '0) &&
-                  (beat_hdr.weight_addr[4:0] == '0);
+                  (beat_hdr.weight_addr[4:0] == '0) &&
+                  (beat_hdr.weight_addr[63:DramAddrWidth] == '0);
     end
   end
 

@@ -197,6 +197,14 @@ module tb_cgn_mtab;
     return longint'(channels);
   endfunction
 
+  function automatic longint align_up(longint bytes);
+    return (bytes + longint'(Dim) - 1) / longint'(Dim) * longint'(Dim);
+  endfunction
+
+  function automatic bit apart(longint base_a, longint size_a, longint base_b, longint size_b);
+    return (base_a + size_a <= base_b) || (base_b + size_b <= base_a);
+  endfunction
+
   // Program rules, written out from the model image definition
   function automatic bit program_ok(longint addr, output int max_samples);
     cgn_model_hdr_t hdr = cgn_model_hdr_t'(read_beat(addr));
@@ -216,6 +224,7 @@ module tb_cgn_mtab;
     if (layers < 1 || layers > MaxLayers) return 1'b0;
     if (hdr.weight_bytes % 32 != 0) ok = 1'b0;
     if (hdr.weight_addr % 32 != 0) ok = 1'b0;
+    if (hdr.weight_addr[63:40] != '0) ok = 1'b0;
 
     steps_in  = Cfg.MaxSamples;
     product   = 1;
@@ -231,6 +240,7 @@ module tb_cgn_mtab;
       p = rec.pad;
       cin = rec.cin;
       cout = rec.cout;
+      if (rec.reserved != '0) ok = 1'b0;
       if (rec.op > 1) ok = 1'b0;
       if (rec.act > 2) ok = 1'b0;
       if (k < 1 || k > 15) ok = 1'b0;
@@ -271,6 +281,21 @@ module tb_cgn_mtab;
         if (rec.dw_base + ((steps_in <= Cfg.AccDepth) ? steps_in : 2 * Cfg.AccDepth)
             * row_bytes((cin + Dim - 1) / Dim * Dim) > StagingBase) ok = 1'b0;
       end
+
+      // regions of one layer apart, at their exact sizes
+      begin
+        longint in_size = row_bytes(cin) * steps_in;
+        longint out_size = row_bytes(cout) * steps_out;
+        longint dw_size = row_bytes((cin + Dim - 1) / Dim * Dim) *
+                          ((steps_in <= Cfg.AccDepth) ? steps_in : 2 * Cfg.AccDepth);
+        bit need_out = !last;
+        bit need_res = !last && rec.residual;
+        bit need_dw = (rec.op == 1);
+        if (need_out && !first && !apart(rec.out_base, out_size, rec.in_base, in_size)) ok = 1'b0;
+        if (need_res && !apart(rec.out_base, out_size, rec.res_base, out_size)) ok = 1'b0;
+        if (need_out && need_dw && !apart(rec.out_base, out_size, rec.dw_base, dw_size)) ok = 1'b0;
+        if (need_dw && !first && !apart(rec.dw_base, dw_size, rec.in_base, in_size)) ok = 1'b0;
+      end
       prev_cout = cout;
       steps_in  = steps_out;
     end
@@ -290,7 +315,44 @@ module tb_cgn_mtab;
     return (room / Dim) * Dim + Dim;
   endfunction
 
-  // Mostly legal programs, with one field broken in a quarter of the images
+  // Regions of one layer back to back in a random order from a random start, the
+  // residual region on the input region in a third of the layers
+  function automatic void place_apart(inout cgn_layer_t rec, input longint in_size,
+                                      input longint out_size, input longint dw_size);
+    longint size[4];
+    longint base[4];
+    int     order[4];
+    bit     share = ($urandom_range(0, 2) == 0);
+    longint total = 0;
+    longint start;
+    size[0] = align_up(in_size);
+    size[1] = align_up(out_size);
+    size[2] = share ? 0 : align_up(out_size);
+    size[3] = align_up(dw_size);
+    for (int i = 0; i < 4; i++) begin
+      order[i] = i;
+      total += size[i];
+    end
+    for (int i = 3; i > 0; i--) begin
+      int j = $urandom_range(0, i);
+      int t = order[i];
+      order[i] = order[j];
+      order[j] = t;
+    end
+    start = 0;
+    if (total < StagingBase) start = Dim * (longint'($urandom) % ((StagingBase - total) / Dim + 1));
+    for (int i = 0; i < 4; i++) begin
+      base[order[i]] = start;
+      start += size[order[i]];
+    end
+    rec.in_base  = 20'(base[0]);
+    rec.out_base = 20'(base[1]);
+    rec.res_base = share ? rec.in_base : 20'(base[2]);
+    rec.dw_base  = 20'(base[3]);
+  endfunction
+
+  // Mostly legal programs, with a broken rule in a fifth of the images and a CRC
+  // that differs in another fifth, independently
   function automatic int build_image();
     image_t img;
     cgn_model_hdr_t hdr;
@@ -299,12 +361,8 @@ module tb_cgn_mtab;
     int layers = $urandom_range(1, 6);
     int cin = 1;
     longint steps = Cfg.MaxSamples;
-    int fault_roll = $urandom_range(0, 9);
-    int fault = (fault_roll < 2) ? $urandom_range(
-      1, 14
-    ) : (fault_roll < 4) ? $urandom_range(
-      15, 16
-    ) : 0;
+    int fault = ($urandom_range(0, 9) < 2) ? $urandom_range(1, 17) : 0;
+    int crc_fault = ($urandom_range(0, 9) < 2) ? $urandom_range(15, 16) : 0;
     int fault_layer = $urandom_range(0, layers - 1);
     longint weight_beats = $urandom_range(0, 160);
     bit [31:0] crc;
@@ -349,11 +407,19 @@ module tb_cgn_mtab;
         rec.stride   = 3'(s);
         rec.dilation = 4'(d);
         rec.residual = (cout >= Dim) && ($urandom_range(0, 2) == 0);
-        steps        = (steps + s - 1) / s;
-        rec.in_base  = 20'(rand_base(fm_bytes(cin, steps * s)));
-        rec.out_base = 20'(rand_base(fm_bytes(cout, steps)));
-        rec.res_base = 20'(rand_base(fm_bytes(cout, steps)));
-        rec.dw_base  = 20'(rand_base(2 * Cfg.AccDepth * row_bytes(cin)));
+        rec.reserved = '0;
+        if ($urandom_range(0, 3) != 0) begin
+          longint dw_steps = (steps <= Cfg.AccDepth) ? steps : 2 * Cfg.AccDepth;
+          place_apart(rec, row_bytes(cin) * steps, row_bytes(cout) * ((steps + s - 1) / s),
+                      align_up(row_bytes(cin)) * dw_steps);
+          steps = (steps + s - 1) / s;
+        end else begin
+          steps        = (steps + s - 1) / s;
+          rec.in_base  = 20'(rand_base(fm_bytes(cin, steps * s)));
+          rec.out_base = 20'(rand_base(fm_bytes(cout, steps)));
+          rec.res_base = 20'(rand_base(fm_bytes(cout, steps)));
+          rec.dw_base  = 20'(rand_base(2 * Cfg.AccDepth * row_bytes(cin)));
+        end
         if (l == fault_layer) begin
           unique case (fault)
             1:  rec.kernel = 0;
@@ -370,6 +436,28 @@ module tb_cgn_mtab;
             end
             10: rec.out_base = rec.out_base | 20'(Dim / 2);
             11: rec.op = OpDwpw;
+            15: rec.reserved[$urandom_range(0, 53)] = 1'b1;
+            16: begin
+              unique case ($urandom_range(0, 3))
+                0: rec.out_base = rec.in_base;
+                1: begin
+                  rec.residual = (cout >= Dim);
+                  rec.res_base = rec.out_base;
+                end
+                2: begin
+                  rec.op          = OpDwpw;
+                  rec.kernel      = 1;
+                  rec.stride      = 1;
+                  rec.dilation    = 1;
+                  rec.pad         = 0;
+                  rec.dw_kernel   = 1;
+                  rec.dw_dilation = 1;
+                  rec.dw_pad      = 0;
+                  rec.dw_base     = rec.out_base;
+                end
+                default: rec.dw_base = rec.in_base;
+              endcase
+            end
             default: begin
             end
           endcase
@@ -408,14 +496,16 @@ module tb_cgn_mtab;
     hdr.layers = (fault == 13) ? 8'(($urandom_range(0, 1) != 0) ? 0 : MaxLayers + 1) : 8'(layers);
     hdr.array_dim = (fault == 14) ? 8'(Dim / 2) : 8'(Dim);
     hdr.input_scale = img.input_scale;
-    hdr.prog_crc = ~crc ^ ((fault == 15) ? 32'h1 : 32'h0);
-    hdr.weight_crc = crc_beats(img.weight_addr, weight_beats) ^ ((fault == 16) ? 32'h8000 : 32'h0);
+    hdr.prog_crc = ~crc ^ ((crc_fault == 15) ? 32'h1 : 32'h0);
+    hdr.weight_crc = crc_beats(img.weight_addr, weight_beats) ^
+                     ((crc_fault == 16) ? 32'h8000 : 32'h0);
     hdr.weight_bytes = 32'(img.weight_bytes);
     hdr.weight_addr = 64'(img.weight_addr);
+    if (fault == 17) hdr.weight_addr[$urandom_range(40, 63)] = 1'b1;
     mem[img.addr>>5] = 256'(hdr);
 
     img.prog_ok = program_ok(img.addr, img.max_samples);
-    img.crc_ok = (fault != 15) && (fault != 16);
+    img.crc_ok = (crc_fault == 0);
 
     // occasional bad beats in the image or the weights
     if ($urandom_range(0, 9) == 0) bad[(img.addr>>5)+$urandom_range(0, ImageBeats-1)] = 1'b1;
@@ -451,6 +541,7 @@ module tb_cgn_mtab;
   int unsigned      n_empty;
   int unsigned      n_prog_reads;
   int unsigned      n_qual_reads;
+  int unsigned      n_both;
 
   function automatic void model_reset();
     for (int s = 0; s < NumSlots; s++) begin
@@ -536,6 +627,7 @@ module tb_cgn_mtab;
             m_eng_verify = 1'b1;
             m_eng_slot = slot;
             m_eng_abort = 1'b0;
+            if (!im.prog_ok && !im.crc_ok) n_both++;
             if (!im.prog_ok) m_eng_expect = LoadResultProgram;
             else if (range_bad(im.weight_addr, im.weight_bytes / 32)) m_eng_expect = LoadResultBus;
             else if (!im.crc_ok) m_eng_expect = LoadResultCrc;
@@ -603,6 +695,9 @@ module tb_cgn_mtab;
   int            qual_index_q [NumLanes];
   bit            quiet;
   bit            force_cmd;
+  bit            script_valid;
+  cgn_slot_cmd_e script_op;
+  int            script_image;
 
   function automatic void pick_command();
     int s = $urandom_range(0, NumSlots - 1);
@@ -669,7 +764,17 @@ module tb_cgn_mtab;
   // after the command settles, as the command unit does.
   task automatic drive_cycle();
     drive_idle();
-    if (!quiet && (force_cmd || $urandom_range(0, 5) == 0)) begin
+    if (script_valid) begin
+      script_valid   = 1'b0;
+      d_cmd_valid    = 1'b1;
+      d_cmd_op       = script_op;
+      d_cmd_slot     = 0;
+      d_cmd_image    = script_image;
+      slot_cmd_valid = 1'b1;
+      slot_cmd_op    = script_op;
+      slot_cmd_slot  = '0;
+      slot_cmd_addr  = (script_image >= 0) ? dram_addr_t'(image[script_image].addr) : '0;
+    end else if (!quiet && (force_cmd || $urandom_range(0, 5) == 0)) begin
       force_cmd = 1'b0;
       pick_command();
       slot_cmd_valid = 1'b1;
@@ -861,12 +966,230 @@ module tb_cgn_mtab;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Directed VERIFY cases on slot 0
+  // ---------------------------------------------------------------------------
+  // Region arithmetic is done in longint, as in the reference model
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off UNUSEDSIGNAL */
+  int unsigned n_directed;
+
+  function automatic cgn_layer_t plain_layer(cgn_op_e op, int cin, int cout, int stride,
+                                             bit residual);
+    cgn_layer_t rec = '0;
+    rec.op          = op;
+    rec.act         = ActNone;
+    rec.residual    = residual;
+    rec.kernel      = 4'd1;
+    rec.stride      = 3'(stride);
+    rec.dilation    = 4'd1;
+    rec.cin         = 9'(cin);
+    rec.cout        = 9'(cout);
+    rec.dw_kernel   = 4'd3;
+    rec.dw_dilation = 4'd1;
+    rec.dw_pad      = 8'd1;
+    return rec;
+  endfunction
+
+  // Three layers around the middle one under test. Layer 0 writes 3 channels at
+  // stride 3, and the final layer reads the middle layer's output.
+  function automatic int directed_image(cgn_layer_t middle, longint l0_in, longint final_out,
+                                        int crc_fault, int header_bit, int record_bit);
+    image_t         img;
+    cgn_model_hdr_t hdr;
+    cgn_layer_t     rec        [3];
+    bit     [255:0] word;
+    bit     [ 31:0] crc = '1;
+
+    rec[0]          = plain_layer(OpConv, 1, 3, 3, 1'b0);
+    rec[0].in_base  = 20'(l0_in);
+    rec[0].out_base = middle.in_base;
+    rec[1]          = middle;
+    rec[2]          = plain_layer(OpConv, int'(middle.cout), 5, 1, 1'b0);
+    rec[2].in_base  = middle.out_base;
+    rec[2].out_base = 20'(final_out);
+
+    img.addr         = image_next;
+    image_next       = image_next + 2048;
+    img.weight_addr  = weight_next;
+    img.weight_bytes = 64;
+    weight_next      = weight_next + 4096;
+    img.layers       = 3;
+    img.input_scale  = 16'h0100;
+
+    for (int l = 0; l < 3; l++) begin
+      word = 256'(rec[l]);
+      if (l == 1 && record_bit >= 0) word[record_bit] = 1'b1;
+      mem[(img.addr+32+32*l)>>5] = word;
+      for (int i = 0; i < 32; i++) crc = crc_byte(crc, word[8*i+:8]);
+    end
+    for (int b = 0; b < 8; b++) begin
+      word = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      mem[(img.addr+1056+32*b)>>5] = word;
+      for (int i = 0; i < 32; i++) crc = crc_byte(crc, word[8*i+:8]);
+    end
+    for (int b = 0; b < 2; b++) begin
+      mem[(img.weight_addr>>5)+b] = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
+    end
+
+    hdr              = '0;
+    hdr.magic        = 32'h314E_4743;
+    hdr.layers       = 8'd3;
+    hdr.array_dim    = 8'(Dim);
+    hdr.input_scale  = img.input_scale;
+    hdr.prog_crc     = ~crc ^ ((crc_fault == 15) ? 32'h1 : 32'h0);
+    hdr.weight_crc   = crc_beats(img.weight_addr, 2) ^ ((crc_fault == 16) ? 32'h8000 : 32'h0);
+    hdr.weight_bytes = 32'(img.weight_bytes);
+    hdr.weight_addr  = 64'(img.weight_addr);
+    if (header_bit >= 0) hdr.weight_addr[header_bit] = 1'b1;
+    mem[img.addr>>5] = 256'(hdr);
+
+    img.prog_ok = program_ok(img.addr, img.max_samples);
+    img.crc_ok  = (crc_fault == 0);
+    image.push_back(img);
+    return image.size() - 1;
+  endfunction
+
+  int               d_case_image   [$];
+  cgn_load_result_e d_case_expected[$];
+  string            d_case_name    [$];
+
+  function automatic void add_case(int img, cgn_load_result_e expected, string what);
+    d_case_image.push_back(img);
+    d_case_expected.push_back(expected);
+    d_case_name.push_back(what);
+  endfunction
+
+  // ERASE, LOAD and VERIFY of one image, each followed by the wait for the engine.
+  // The cases run from one loop with a single call of run, because Verilator
+  // inlines every call of a task with timing controls.
+  task automatic run_cases();
+    cgn_slot_cmd_e steps[3] = '{SlotCmdErase, SlotCmdLoad, SlotCmdVerify};
+    foreach (d_case_image[c]) begin
+      int img = d_case_image[c];
+      for (int step = 0; step < 3; step++) begin
+        int unsigned waited = 0;
+        script_valid = 1'b1;
+        script_op    = steps[step];
+        script_image = (steps[step] == SlotCmdLoad) ? img : -1;
+        do begin
+          run(1);
+          waited++;
+        end while ((script_valid || m_eng_busy) && waited < 20000);
+        check(!m_eng_busy, {d_case_name[c], ": engine still busy"});
+        if (steps[step] == SlotCmdLoad) begin
+          check(slot_load_result[0] == LoadResultOk, {d_case_name[c], ": LOAD did not end OK"});
+        end
+      end
+      check(image[img].prog_ok == (d_case_expected[c] != LoadResultProgram), {
+            d_case_name[c], ": testbench program rules disagree"});
+      check(slot_load_result[0] == d_case_expected[c], $sformatf(
+            "%s: VERIFY ended %s, expected %s", d_case_name[c], slot_load_result[0].name(),
+            d_case_expected[c].name()));
+      n_directed++;
+    end
+  endtask
+
+  // A packed map of 3 channels over 1,707 steps is 5,121 bytes, so its last byte
+  // starts a word of its own at either array size
+  function automatic void directed_cases();
+    longint     steps = (longint'(Cfg.MaxSamples) + 2) / 3;
+    longint     packed_bytes = 3 * steps;
+    longint     last_word = (packed_bytes - 1) / Dim * Dim;
+    longint     wide = Dim * steps;
+    longint     strided = Dim * ((steps + 1) / 2);
+    longint     depthwise = Dim * ((steps <= Cfg.AccDepth) ? steps : 2 * Cfg.AccDepth);
+    cgn_layer_t rec;
+
+    // output and input
+    rec          = plain_layer(OpConv, 3, Dim, 1, 1'b0);
+    rec.in_base  = 0;
+    rec.out_base = 20'(last_word);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultProgram,
+             "output one byte into input");
+    rec.out_base = 0;
+    rec.in_base  = 20'(wide);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultOk, "output ending at input");
+
+    // Layer 0 input and the final output are not checked
+    add_case(directed_image(rec, wide, 0, 0, -1, -1), LoadResultOk,
+             "layer 0 input and final output on other regions");
+
+    // output and residual, both whole words
+    rec          = plain_layer(OpConv, 3, Dim, 2, 1'b1);
+    rec.res_base = 0;
+    rec.out_base = 20'(strided - Dim);
+    rec.in_base  = 20'(2 * strided);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultProgram,
+             "output one word into residual");
+    rec.out_base = 20'(strided);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultOk,
+             "output starting at residual end");
+    rec.out_base = 0;
+    rec.res_base = 20'(strided);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultOk,
+             "output ending at residual");
+    rec.in_base = 20'(strided);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultOk, "residual on the input");
+
+    // output and depthwise
+    rec          = plain_layer(OpDwpw, 3, 3, 1, 1'b0);
+    rec.out_base = 0;
+    rec.dw_base  = 20'(last_word);
+    rec.in_base  = 20'(align_up(packed_bytes) + depthwise);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultProgram,
+             "depthwise one byte into output");
+    rec.dw_base  = 0;
+    rec.out_base = 20'(depthwise);
+    rec.in_base  = 20'(depthwise + align_up(packed_bytes));
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultOk,
+             "depthwise ending at output");
+
+    // depthwise and input
+    rec.in_base  = 0;
+    rec.dw_base  = 20'(last_word);
+    rec.out_base = 20'(align_up(packed_bytes) + depthwise);
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultProgram,
+             "input one byte into depthwise");
+    rec.dw_base  = 0;
+    rec.in_base  = 20'(depthwise);
+    rec.out_base = 20'(depthwise + align_up(packed_bytes));
+    add_case(directed_image(rec, 0, 0, 0, -1, -1), LoadResultOk,
+             "depthwise ending at input");
+
+    // reserved bits, the layout above being legal
+    add_case(directed_image(rec, 0, 0, 0, -1, 202), LoadResultProgram, "record bit 202 set");
+    add_case(directed_image(rec, 0, 0, 0, -1, 255), LoadResultProgram, "record bit 255 set");
+    add_case(directed_image(rec, 0, 0, 0, 40, -1), LoadResultProgram,
+             "weight_addr bit 40 set");
+    add_case(directed_image(rec, 0, 0, 0, 63, -1), LoadResultProgram,
+             "weight_addr bit 63 set");
+
+    // a broken rule and a CRC that differs
+    add_case(directed_image(rec, 0, 0, 16, -1, -1), LoadResultCrc, "weight CRC differs");
+    add_case(directed_image(rec, 0, 0, 15, -1, 230), LoadResultProgram,
+             "reserved bit and program CRC");
+    add_case(directed_image(rec, 0, 0, 16, 50, -1), LoadResultProgram,
+             "weight_addr bit 50 and weight CRC");
+    rec.dw_base = 20'(depthwise - Dim);
+    add_case(directed_image(rec, 0, 0, 16, -1, -1), LoadResultProgram,
+             "overlap and weight CRC");
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on WIDTHEXPAND */
+
   initial begin
     passed      = 0;
     failed      = 0;
     cycle       = 0;
     quiet       = 1'b0;
     force_cmd   = 1'b0;
+    script_valid = 1'b0;
+    n_both      = 0;
+    n_directed  = 0;
     image_next  = 64'h10_0000_0000;
     weight_next = 64'h40_0000_0000;
     for (int i = 0; i < 8; i++) n_result[i] = 0;
@@ -886,17 +1209,23 @@ module tb_cgn_mtab;
     quiet = 1'b1;
     run(2000);
 
+    directed_cases();
+    run_cases();
+
     $display("results: ok %0d bus %0d crc %0d program %0d aborted %0d", n_result[LoadResultOk],
              n_result[LoadResultBus], n_result[LoadResultCrc], n_result[LoadResultProgram],
              n_result[LoadResultAborted]);
     $display("commands: ok %0d refused %0d busy %0d range %0d, empty events %0d", n_cmd[0],
              n_cmd[1], n_cmd[2], n_cmd[3], n_empty);
     $display("reads: program %0d quality %0d", n_prog_reads, n_qual_reads);
+    $display("verifies with a broken rule and a CRC that differs: %0d, directed cases: %0d", n_both,
+             n_directed);
     check(
       n_result[LoadResultOk] > 20 && n_result[LoadResultCrc] > 0 && n_result[LoadResultProgram] > 0 &&
           n_result[LoadResultBus] > 0 && n_result[LoadResultAborted] > 0,
       "result coverage");
     check(n_cmd[CmdResultBusy] > 0 && n_cmd[CmdResultRange] > 0 && n_empty > 0, "command coverage");
+    check(n_both > 0 && n_directed == 19, "VERIFY rule coverage");
     check(n_prog_reads > 100 && n_qual_reads > 100, "read coverage");
     for (int s = 0; s < NumSlots; s++) check(m_refs[s] == 0 && !m_eng_busy, "drained");
 
