@@ -114,6 +114,10 @@ A read and a write that arrive in the same cycle are served write first, so the 
 write. This includes the effects of the write on other registers, for example SQ_HEAD and SQ_TAIL read as zero with a
 write of SQ_SIZE, and STATUS.HALTED reads as clear with a write that sets ENABLE.
 
+The port takes a write only when the response of the previous write has been taken, and a read presented together
+with a write waits until that write is taken. A read presented while such a write waits for BREADY of the write
+before it is therefore held until that response is taken, so a master must not make BREADY wait for RVALID.
+
 4.2 Register map
 ----------------
 
@@ -225,6 +229,11 @@ Entry i of the submission ring is the descriptor at SQ_BASE + 32i. The ring is e
 Software writes descriptors and then advances SQ_TAIL. The block reads descriptors in bursts while ENABLE is set, the
 block is not halted and the context table has room, and advances SQ_HEAD as it dispatches each one. A descriptor
 below SQ_HEAD already holds its slot reference or has its failing status, so software may reuse its ring entry.
+
+SQ_TAIL only advances, apart from its reset to zero by a write of SQ_SIZE, and software must never move it back. The
+block does not detect a move back. It takes every entry from the next one it would fetch up to the new SQ_TAIL,
+wrapping at SQ_SIZE, as posted, so it fetches and dispatches up to a whole lap of old descriptors. Descriptors it
+has already fetched are dispatched in either case.
 
 The descriptor format is given in the following table. Multi-byte fields are little-endian.
 

@@ -340,6 +340,7 @@ Rule                                                 Checked by                 
 Unmapped, read-only and partial-strobe writes fail   ``regs``, ``reject``         ``cp_reg_write_slverr``
 Unmapped read returns SLVERR and data 0              ``regs``, ``reject``         ``cp_reg_read_slverr``
 Read and write in one cycle, write first             ``regs``, ``reg_race``       ``cp_reg_read_write_same_cycle``
+Read held behind a write that waits for BREADY       ``regs``                     none
 Event and its W1C clear in one cycle, flag stays     ``regs``                     ``cp_reg_event_clear_collide``
 Counter increment and clear in one cycle             ``regs``                     ``cp_reg_counter_clear_collide``
 COMMIT moves staged values to active                 ``regs``, ``reject``         ``cp_reg_commit``
