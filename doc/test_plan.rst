@@ -402,6 +402,7 @@ Rule                                                 Checked by                 
 Unmapped, read-only and partial-strobe writes fail   ``regs``, ``reject``         ``cp_reg_write_slverr``
 Unmapped read returns SLVERR and data 0              ``regs``, ``reject``         ``cp_reg_read_slverr``
 Read and write in one cycle, write first             ``regs``, ``reg_race``       ``cp_reg_read_write_same_cycle``
+Read held behind a write that waits for BREADY       ``regs``                     none
 Event and its W1C clear in one cycle, flag stays     ``regs``                     ``cp_reg_event_clear_collide``
 Counter increment and clear in one cycle             ``regs``                     ``cp_reg_counter_clear_collide``
 COMMIT moves staged values to active                 ``regs``, ``reject``         ``cp_reg_commit``
@@ -506,6 +507,14 @@ DWPW of any channel count passes VERIFY              ``dw_narrow``              
 Every command in every slot state                    ``slot_matrix``              none
 VERIFY read error ends BUS, VERIFY may repeat        ``slot_matrix``              none
 DWPW with stride other than 1 ends PROGRAM           ``dw_stride_reject``         ``cp_mtab_verify_program``
+Regions of a layer that share a byte end PROGRAM     ``mtab``,                    none
+                                                     ``model_selftest``
+Regions of a layer that only touch pass VERIFY       ``mtab``,                    none
+                                                     ``model_selftest``
+Reserved record or weight_addr bits end PROGRAM      ``mtab``,                    none
+                                                     ``model_selftest``
+A broken rule with a CRC that differs ends PROGRAM   ``mtab``,                    none
+                                                     ``model_selftest``
 Chunks in the ring dispatch after RETIRE with SLOT   ``retire_queued``,           ``cp_cmd_status_slot``
                                                      ``slot_churn``
 ===================================================  ===========================  ===================================
