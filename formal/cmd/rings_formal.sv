@@ -198,12 +198,13 @@ module rings_formal
   always_comb begin
     if (!rst_n) begin
       assume (sq_size_i == '0 && sq_tail_i == '0 && cq_size_i == '0 && cq_head_i == '0);
+      assume (sq_base_i == '0 && cq_base_i == '0);
       assume (!sq_reset_i && !cq_reset_i);
     end else begin
       assume (size_ok(sq_size_i) && size_ok(cq_size_i));
       assume (in_ring(sq_tail_i, sq_size_i) && in_ring(cq_head_i, cq_size_i));
       assume (sq_base_i[4:0] == '0 && cq_base_i[4:0] == '0);
-      assume ((sq_base_i == sq_base_q && cq_base_i == cq_base_q) || quiet_q);
+      assume ((sq_base_i == sq_base_q && cq_base_i == cq_base_q) || (quiet_q && !enable_i));
 
       if (sq_reset_i) begin
         assume (quiet_q && !enable_i && sq_tail_i == '0);
@@ -265,6 +266,8 @@ module rings_formal
 
       if (sq_reset_i) begin
         next_fetch_q <= '0;
+      end else if (sq_base_i != sq_base_q) begin
+        next_fetch_q <= index_t'(sq_head);
       end else if (desc_req_fire) begin
         next_fetch_q <= (fetch_index + desc_req.beats == sq_size_i) ? '0 : fetch_index + desc_req.beats;
       end
@@ -340,6 +343,9 @@ module rings_formal
 
   always_comb begin
     if (rst_n) begin
+      // the fetch sees the same base history as the harness
+      assert (u_cmd.u_fetch.base_q == sq_base_q);
+
       // pointers in range, apart from the reset pulse that clears them
       assert (sq_reset_i || in_ring(sq_head, sq_size_i));
       assert (sq_reset_i || in_ring(fetch_idx, sq_size_i));

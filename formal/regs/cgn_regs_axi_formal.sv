@@ -177,7 +177,7 @@ module cgn_regs_axi_formal
         write_refused = enable || !idle;
       12'h038, 12'h058:
         write_refused = enable || !idle ||
-                        !(write_value[15:0] == '0 || (write_value[15:0] >= 16'd2 && write_value[15:0] <= 16'd32768));
+                        !(write_value[15:0] >= 16'd2 && write_value[15:0] <= 16'd32768);
       12'h03C: write_refused = write_value[15:0] >= sq_size;
       12'h05C: write_refused = write_value[15:0] >= cq_size;
       12'h0A0: write_refused = write_value[5:0] == '0 || 32'(write_value[5:0]) > 32'(Cfg.MaxBeam);

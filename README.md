@@ -94,7 +94,7 @@ table. Targets are the requirements' figures.
 | Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 207 of 214 (96.7 %) | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
 | Integer convolutions recomputed by NumPy and compared with the array's sums | 3,496 of 3,496 | all | `make test` (`numpy`, `check_conv.py`) |
 | Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.8 % lines (5,157 of 5,166), 99.5 % branches (1,293 of 1,299); 120 of 121 cover points | 90 %, every cover point | `make coverage` |
-| Mutants killed | 29 of 30 killed, M25 waived as equivalent | 30, at most two waived | `make mutants` |
+| Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
 
 The formal proofs run by `make formal` are listed in the following table.
 
@@ -104,6 +104,11 @@ The formal proofs run by `make formal` are listed in the following table.
 | `formal/dma/split.sby` | Bursts cover the request exactly and never cross 4 KiB | k-induction at depth 6, plus a 20-step BMC |
 | `formal/beam/cgn_beam_queue.sby` | The beam queue stays sorted and no two entries share a hash | k-induction at depth 8, queue depth 4, 4-bit hash |
 | `formal/beam/cgn_beam_queue_cover.sby` | The queue can fill and can merge | Both reached |
+| `formal/regs/cgn_regs_axi.sby` | AXI4-Lite responses of cgn_regs held with their payload until ready, one response per request, OKAY or SLVERR as the access rules give, nothing accepted in reset | k-induction at depth 4, covers at depth 12 |
+| `formal/dma/axi.sby` | AW, W and AR of cgn_dma held with their payload until ready (place-and-route configuration) | k-induction at depth 3, covers at depth 16 |
+| `formal/dma/bursts.sby` | Every write burst has AWLEN+1 data beats with WLAST on the last only, also when data leads its address | k-induction at depth 1 on the write engine, covers at depth 20 |
+| `formal/cmd/rings.sby` | Ring indices in range for every size from 2 to 32,768, never full and empty at once, fetches contiguous and never past the tail, completions written only with room in the ring | k-induction at depth 1 with a 4-entry reorder buffer, covers at depth 16 |
+| `formal/mutants/m25.sby` | cgn_mtab and its mutant M25 give the same outputs and next state | Miter at depth 1 under an invariant proved by k-induction at depth 2 |
 
 ## Synthesis and layout
 
@@ -174,7 +179,6 @@ At the place-and-route size, `make pnr` was run to the stages in the following t
   but its later blocks wait for the whole previous layer.
 - cp_beam_start_wait is not hit (`dv/cov/known_missed.txt`). The default build is not instrumented for coverage, to
   keep CI time down, so `perf` and `slot_swap` do not count towards it.
-- Mutant M25 is waived as equivalent by reasoning (`dv/mutants/waivers.tsv`), not proven with eqy.
 - The unit testbenches were written by the units' designers, each with its own reference model. The top-level
   testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL. The
   decoder's numerics in the model were changed by the decoder's designer to follow the changed specification.
