@@ -91,8 +91,9 @@ RawAreas    16           2                Raw sample areas in the staging area
 4.1 Access rules
 ----------------
 
-Registers are 32 bits wide at 4-byte aligned offsets. An access must use all four byte strobes. The outcomes of other
-accesses are given in the following table.
+Registers are 32 bits wide at 4-byte aligned offsets. The register port decodes address bits 11:0 only, so the map
+repeats every 4 KiB. An access must use all four byte strobes. The outcomes of other accesses are given in the
+following table.
 
 ======================================================================  ================================================
 Access                                                                  Outcome
@@ -397,7 +398,7 @@ Bytes    Field         Description
 8-11     prog_crc      CRC-32 of the layer records (32 x layers bytes) followed by the quality table
 12-15    weight_crc    CRC-32 of the weight image
 16-19    weight_bytes  Size of the weight image, a multiple of 32
-20-23    —             Reserved
+20-23    —             Reserved, ignored by VERIFY
 24-31    weight_addr   Weight image address, 32-byte aligned, bits 63:40 zero
 =======  ============  ====================================================================
 
