@@ -57,6 +57,18 @@ SYN_RUNS        := $(patsubst cgn_mxu,$(SYN_ROW) cgn_mxu,$(SYN_UNITS))
 SYN_GOAL_$(SYN_ROW)   := floorplan
 SYN_ARGS_cgn_mxu      := CGN_BLOCKS=$(SYN_ROW) CGN_BLOCK_DIR=$(SYN_ROW_RESULTS)
 
+# cgn_vpu at 64 lanes is taken the same way. Its two lane designs, the
+# post-processing lane and the depthwise lane, are built alone to floorplan and
+# their abstracts gathered in one folder, from which cgn_vpu reads all 128
+# lanes as macros. The lanes have no Cfg parameter to override.
+SYN_VPU_LANES  := cgn_vpu_lane cgn_vpu_dw_lane
+SYN_VPU_BLOCKS := $(SYN_BUILD)/syn/cgn_vpu_blocks
+SYN_RUNS       := $(patsubst cgn_vpu,$(SYN_VPU_LANES) cgn_vpu,$(SYN_RUNS))
+
+$(foreach lane,$(SYN_VPU_LANES),$(eval SYN_GOAL_$(lane) := floorplan))
+$(foreach lane,$(SYN_VPU_LANES),$(eval SYN_ARGS_$(lane) := VERILOG_TOP_PARAMS=))
+SYN_ARGS_cgn_vpu := CGN_BLOCKS="$(SYN_VPU_LANES)" CGN_BLOCK_DIR=$(SYN_VPU_BLOCKS)
+
 define syn_run
 	@mkdir -p $(SYN_BUILD)/syn/$(1)
 	@echo "== synth $(1) (default configuration)"
@@ -82,6 +94,19 @@ synth-$(SYN_ROW):
 	  ABSTRACT_SOURCE=2_floorplan do-generate_abstract > $(SYN_BUILD)/syn/$(SYN_ROW)/abstract.log 2>&1 \
 	  || { tail -30 $(SYN_BUILD)/syn/$(SYN_ROW)/abstract.log; exit 1; }
 	$(call syn_report,$(SYN_ROW),$(SYN_BUILD)/syn/$(SYN_ROW),CGN_VARIANT=full)
+
+synth-cgn_vpu: $(addprefix synth-,$(SYN_VPU_LANES))
+
+$(addprefix synth-,$(SYN_VPU_LANES)): synth-%:
+	$(call syn_run,$*)
+	@results=$(SYN_BUILD)/syn/$*/results/asap7/$*/base; \
+	[ $$results/$*.lef -nt $$results/2_floorplan.odb ] \
+	  || $(ORFS) UNIT=$* CGN_VARIANT=full WORK_HOME=$(SYN_BUILD)/syn/$* $(SYN_ARGS_$*) \
+	  ABSTRACT_SOURCE=2_floorplan do-generate_abstract > $(SYN_BUILD)/syn/$*/abstract.log 2>&1 \
+	  || { tail -30 $(SYN_BUILD)/syn/$*/abstract.log; exit 1; }; \
+	mkdir -p $(SYN_VPU_BLOCKS); \
+	cp $$results/$*.lef $$results/$*_WC.lib $$results/$*_BC.lib $(SYN_VPU_BLOCKS)/
+	$(call syn_report,$*,$(SYN_BUILD)/syn/$*,CGN_VARIANT=full $(SYN_ARGS_$*))
 
 # -----------------------------------------------------------------------------
 # Place and route of one unit

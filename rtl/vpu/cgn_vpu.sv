@@ -71,6 +71,15 @@ module cgn_vpu
   localparam int unsigned ResDepth = (Dim > 16) ? 32 : 64;
   localparam int unsigned ResCntWidth = $clog2(ResDepth + 1);
 
+  // Activation table RAM of a lane, eight entries to a word and both buffers.
+  // Two tables are exactly 4,096 bits, which the RAM wrapper keeps in flops,
+  // so the RAM is twice as deep and fills one regfile macro with its upper
+  // half unused. That macro replaces a 256-to-1 byte select in every lane.
+  localparam int unsigned TableWidth = 64;
+  localparam int unsigned TableWords = 2 * 256 * 8 / TableWidth;
+  localparam int unsigned TableAddrWidth = $clog2(TableWords);
+  localparam int unsigned TableDepth = 2 * TableWords;
+
   // Stage where the lanes present their results, and the slot stages that
   // meet the lane's saturation, table and residual steps
   localparam int unsigned LaneStages = VpuLaneLatency + 1;
@@ -228,28 +237,31 @@ module cgn_vpu
   // ---------------------------------------------------------------------------
   // Parameter buffers
   // ---------------------------------------------------------------------------
-  logic                 param_busy;
-  logic                 param_rd;
-  logic [   Dim*32-1:0] bias;
-  logic [   Dim*16-1:0] mult;
-  logic [    Dim*6-1:0] shift;
-  logic                 table_pbuf;
-  logic [    256*8-1:0] lane_table;
-  logic                 dw_prm_rd;
-  logic                 dw_prm_pbuf;
-  logic [GroupBits-1:0] dw_prm_group;
-  logic [   Dim*32-1:0] dw_bias;
-  logic [   Dim*16-1:0] dw_mult;
-  logic [    Dim*6-1:0] dw_shift;
-  logic [  Dim*128-1:0] dw_weight;
+  logic                      param_busy;
+  logic                      param_rd;
+  logic [        Dim*32-1:0] bias;
+  logic [        Dim*16-1:0] mult;
+  logic [         Dim*6-1:0] shift;
+  logic                      table_we;
+  logic [TableAddrWidth-1:0] table_addr;
+  logic [    TableWidth-1:0] table_wdata;
+  logic                      dw_prm_rd;
+  logic                      dw_prm_pbuf;
+  logic [     GroupBits-1:0] dw_prm_group;
+  logic [        Dim*32-1:0] dw_bias;
+  logic [        Dim*16-1:0] dw_mult;
+  logic [         Dim*6-1:0] dw_shift;
+  logic [       Dim*128-1:0] dw_weight;
 
   // Records are read in every vector cycle from registered state, which keeps
   // the input handshake away from the buffer macros
   assign param_rd = (cmd_state_q == CmdVectors);
 
   cgn_vpu_param #(
-    .Cfg      (Cfg),
-    .GroupBits(GroupBits)
+    .Cfg           (Cfg),
+    .GroupBits     (GroupBits),
+    .TableWidth    (TableWidth),
+    .TableAddrWidth(TableAddrWidth)
   ) u_param (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -267,8 +279,9 @@ module cgn_vpu
     .bias_o         (bias),
     .mult_o         (mult),
     .shift_o        (shift),
-    .table_pbuf_i   (table_pbuf),
-    .table_o        (lane_table),
+    .table_we_o     (table_we),
+    .table_addr_o   (table_addr),
+    .table_wdata_o  (table_wdata),
     .dw_rd_en_i     (dw_prm_rd),
     .dw_rd_pbuf_i   (dw_prm_pbuf),
     .dw_rd_group_i  (dw_prm_group),
@@ -315,8 +328,6 @@ module cgn_vpu
     end
   end
 
-  assign table_pbuf = tag_q[ReluStage].pbuf;
-
   // Packed maps place step t at byte t * cout, full maps at word t * groups
   assign step_scale = tag_q[1].packed_out ? tag_q[1].cout : 9'(word_groups(tag_q[1].cout));
 
@@ -336,27 +347,48 @@ module cgn_vpu
   // ---------------------------------------------------------------------------
   // Lanes
   // ---------------------------------------------------------------------------
-  logic [ Dim*8-1:0] lane_value;
+  logic [Dim*8-1:0] lane_value;
   // verilator lint_off UNUSEDSIGNAL
   // Only the class lanes carry logits
   logic [Dim*16-1:0] lane_logit;
   // verilator lint_on UNUSEDSIGNAL
-  logic [ Dim*8-1:0] res_data;
+  logic [Dim*8-1:0] res_data;
+
+  logic table_read;
+
+  assign table_read = tag_q[ReluStage].valid && (tag_q[ReluStage].act == ActTable);
 
   for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
+    logic [           4:0] entry_word;
+    logic [TableWidth-1:0] table_word;
+
     cgn_vpu_lane u_lane (
-      .clk_i     (clk_i),
-      .acc_i     (acc_q[32*lane+:32]),
-      .bias_i    (bias[32*lane+:32]),
-      .mult_i    (mult[16*lane+:16]),
-      .shift_i   (shift[6*lane+:6]),
-      .relu_i    (tag_q[ReluStage].act == ActRelu),
-      .table_en_i(tag_q[TableStage].act == ActTable),
-      .table_i   (lane_table),
-      .residual_i(tag_q[ResidualStage].residual && !tag_q[ResidualStage].tail),
-      .res_i     (res_data[8*lane+:8]),
-      .value_o   (lane_value[8*lane+:8]),
-      .logit_o   (lane_logit[16*lane+:16])
+      .clk_i       (clk_i),
+      .acc_i       (acc_q[32*lane+:32]),
+      .bias_i      (bias[32*lane+:32]),
+      .mult_i      (mult[16*lane+:16]),
+      .shift_i     (shift[6*lane+:6]),
+      .relu_i      (tag_q[ReluStage].act == ActRelu),
+      .table_en_i  (tag_q[TableStage].act == ActTable),
+      .table_addr_o(entry_word),
+      .table_word_i(table_word),
+      .residual_i  (tag_q[ResidualStage].residual && !tag_q[ResidualStage].tail),
+      .res_i       (res_data[8*lane+:8]),
+      .value_o     (lane_value[8*lane+:8]),
+      .logit_o     (lane_logit[16*lane+:16])
+    );
+
+    cgn_ram_1r1w #(
+      .Width(TableWidth),
+      .Depth(TableDepth)
+    ) u_table (
+      .clk_i    (clk_i),
+      .rd_en_i  (table_read),
+      .rd_addr_i({1'b0, tag_q[ReluStage].pbuf, entry_word}),
+      .rd_data_o(table_word),
+      .wr_en_i  (table_we),
+      .wr_addr_i({1'b0, table_addr}),
+      .wr_data_i(table_wdata)
     );
   end
 

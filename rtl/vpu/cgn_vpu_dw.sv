@@ -39,7 +39,11 @@ module cgn_vpu_dw
   localparam int unsigned ByteWidth = $clog2(Dim);
   localparam int unsigned StepWidth = 16;
   localparam int unsigned Steps = 4;
-  localparam int unsigned WinRows = 32;
+
+  // Sixteen lanes would give window banks of exactly 4,096 bits, which the RAM
+  // wrapper keeps in flops, so the banks are made twice as deep to map onto
+  // regfile macros. The longer window only lets the reads run further ahead.
+  localparam int unsigned WinRows = (Dim > 16) ? 32 : 64;
   localparam int unsigned WinSteps = Steps * WinRows;
   localparam int unsigned RowWidth = $clog2(WinRows);
   localparam int unsigned DaccWidth = 20;

@@ -73,23 +73,25 @@ module cgn_vpu_dw_lane
   // Requantization
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  // Depthwise results never leave as logits
+  // Depthwise results never leave as logits or look up a table
   logic [15:0] logit;
+  logic [ 4:0] table_addr;
   // verilator lint_on UNUSEDSIGNAL
 
   cgn_vpu_lane u_lane (
-    .clk_i     (clk_i),
-    .acc_i     (32'(hold_q[0])),
-    .bias_i    (bias_i),
-    .mult_i    (mult_i),
-    .shift_i   (rq_shift_i),
-    .relu_i    (1'b0),
-    .table_en_i(1'b0),
-    .table_i   ('0),
-    .residual_i(1'b0),
-    .res_i     (8'sd0),
-    .value_o   (value_o),
-    .logit_o   (logit)
+    .clk_i       (clk_i),
+    .acc_i       (32'(hold_q[0])),
+    .bias_i      (bias_i),
+    .mult_i      (mult_i),
+    .shift_i     (rq_shift_i),
+    .relu_i      (1'b0),
+    .table_en_i  (1'b0),
+    .table_addr_o(table_addr),
+    .table_word_i('0),
+    .residual_i  (1'b0),
+    .res_i       (8'sd0),
+    .value_o     (value_o),
+    .logit_o     (logit)
   );
 
 endmodule

@@ -6,18 +6,19 @@
 module cgn_vpu_lane
   import cgn_pkg::*;
 (
-  input  logic                    clk_i,
-  input  logic signed [     31:0] acc_i,
-  input  logic signed [     31:0] bias_i,
-  input  logic        [     15:0] mult_i,
-  input  logic        [      5:0] shift_i,
-  input  logic                    relu_i,
-  input  logic                    table_en_i,
-  input  logic        [256*8-1:0] table_i,
-  input  logic                    residual_i,
-  input  logic signed [      7:0] res_i,
-  output logic signed [      7:0] value_o,
-  output logic signed [     15:0] logit_o
+  input  logic               clk_i,
+  input  logic signed [31:0] acc_i,
+  input  logic signed [31:0] bias_i,
+  input  logic        [15:0] mult_i,
+  input  logic        [ 5:0] shift_i,
+  input  logic               relu_i,
+  input  logic               table_en_i,
+  output logic        [ 4:0] table_addr_o,
+  input  logic        [63:0] table_word_i,
+  input  logic               residual_i,
+  input  logic signed [ 7:0] res_i,
+  output logic signed [ 7:0] value_o,
+  output logic signed [15:0] logit_o
 );
 
   localparam int unsigned WideWidth = 52;
@@ -103,45 +104,34 @@ module cgn_vpu_lane
   // ---------------------------------------------------------------------------
   // Shift, saturate and activation
   // ---------------------------------------------------------------------------
-  logic signed [  7:0] sat_q;
-  logic        [ 15:0] row_q;
-  logic        [ 15:0] column_q;
-  logic signed [ 15:0] logit4_q;
-  logic signed [  7:0] act_q;
-  logic signed [ 15:0] logit5_q;
-  wide_t               shifted;
-  logic signed [  7:0] sat_value;
-  logic signed [  7:0] relu_value;
-  logic        [  7:0] entry;
-  logic        [  7:0] looked_up;
-  logic        [127:0] row_entries;
-  logic signed [  8:0] res_sum;
+  logic signed [ 7:0] sat_q;
+  logic        [ 2:0] byte_q;
+  logic signed [15:0] logit4_q;
+  logic signed [ 7:0] act_q;
+  logic signed [15:0] logit5_q;
+  wide_t              shifted;
+  logic signed [ 7:0] sat_value;
+  logic signed [ 7:0] relu_value;
+  logic        [ 7:0] entry;
+  logic        [ 7:0] looked_up;
+  logic signed [ 8:0] res_sum;
 
-  assign shifted    = rounded_q >>> k3_q;
-  assign sat_value  = sat8(shifted);
-  assign relu_value = (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
-  assign entry      = {!relu_value[7], relu_value[6:0]};
+  assign shifted      = rounded_q >>> k3_q;
+  assign sat_value    = sat8(shifted);
+  assign relu_value   = (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
+  assign entry        = {!relu_value[7], relu_value[6:0]};
 
-  // The table entry is held as two one-hot selects, which keeps every select
-  // line at a fanout of 128 or less
+  // The table RAM sits outside the lane and returns the word of eight entries
+  // that holds the entry one cycle later
+  assign table_addr_o = entry[7:3];
+
   always_ff @(posedge clk_i) begin
     sat_q    <= relu_value;
-    row_q    <= 16'(1) << entry[7:4];
-    column_q <= 16'(1) << entry[3:0];
+    byte_q   <= entry[2:0];
     logit4_q <= sat16(shifted);
   end
 
-  // Table lookup
-  always_comb begin
-    row_entries = '0;
-    for (int row = 0; row < 16; row++) begin
-      row_entries |= {128{row_q[row]}} & table_i[128*row+:128];
-    end
-    looked_up = '0;
-    for (int column = 0; column < 16; column++) begin
-      looked_up |= {8{column_q[column]}} & row_entries[8*column+:8];
-    end
-  end
+  assign looked_up = table_word_i[8*byte_q+:8];
 
   always_ff @(posedge clk_i) begin
     act_q    <= table_en_i ? looked_up : sat_q;

@@ -6,8 +6,10 @@
 module cgn_vpu_param
   import cgn_pkg::*;
 #(
-  parameter cgn_cfg_t    Cfg       = CgnBuildCfg,
-  parameter int unsigned GroupBits = 4
+  parameter cgn_cfg_t    Cfg            = CgnBuildCfg,
+  parameter int unsigned GroupBits      = 4,
+  parameter int unsigned TableWidth     = 64,
+  parameter int unsigned TableAddrWidth = 6
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
@@ -31,8 +33,9 @@ module cgn_vpu_param
   output logic           [ Cfg.ArrayDim*32-1:0] bias_o,
   output logic           [ Cfg.ArrayDim*16-1:0] mult_o,
   output logic           [  Cfg.ArrayDim*6-1:0] shift_o,
-  input  logic                                  table_pbuf_i,
-  output logic           [           256*8-1:0] table_o,
+  output logic                                  table_we_o,
+  output logic           [  TableAddrWidth-1:0] table_addr_o,
+  output logic           [      TableWidth-1:0] table_wdata_o,
   input  logic                                  dw_rd_en_i,
   input  logic                                  dw_rd_pbuf_i,
   // verilator lint_off UNUSEDSIGNAL
@@ -78,11 +81,14 @@ module cgn_vpu_param
   logic                   beat_pbuf_q;
   logic [BeatBytes*8-1:0] beat_data_q;
 
+  logic                   table_stall;
+  logic                   table_busy;
+
   assign param_ready_o   = !active_q;
-  assign prm_rsp_ready_o = active_q;
-  assign take_now        = prm_rsp_valid_i && active_q;
+  assign prm_rsp_ready_o = active_q && !table_stall;
+  assign take_now        = prm_rsp_valid_i && prm_rsp_ready_o;
   assign block_end       = take_now && (beat_q == BeatWidth'(BlockBeats - 1));
-  assign busy_o          = active_q || beat_valid_q;
+  assign busy_o          = active_q || beat_valid_q || table_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,28 +254,56 @@ module cgn_vpu_param
   // ---------------------------------------------------------------------------
   // Activation tables
   // ---------------------------------------------------------------------------
-  logic [256*8-1:0] table_q     [2];
-  logic [256*8-1:0] table_out_q;
-  logic             table_beat;
-  logic [      2:0] table_part;
+  // Each lane keeps both tables in a RAM of its own. A table beat is written as
+  // WordsPerBeat words in consecutive cycles, and the stream is held off until
+  // the last word goes out, because beat_data_q takes the next beat.
+  localparam int unsigned WordsPerBeat = BeatBytes * 8 / TableWidth;
+  localparam int unsigned WordWidth = $clog2(WordsPerBeat);
+  localparam int unsigned PartWidth = $clog2(TableBeats);
 
-  assign table_beat = beat_valid_q && (beat_index_q >= BeatWidth'(TableBeat))
-                      && (beat_index_q < BeatWidth'(TableBeat + TableBeats));
-  assign table_part = 3'(beat_index_q - BeatWidth'(TableBeat));
+  logic                 table_beat;
+  logic [PartWidth-1:0] table_part;
+  logic [WordWidth-1:0] table_word;
+  logic [WordWidth-1:0] table_word_q;
+  logic [PartWidth-1:0] table_part_q;
+  logic                 table_pbuf_q;
+  logic                 table_write;
 
-  always_ff @(posedge clk_i) begin
-    if (table_beat) begin
-      table_q[beat_pbuf_q][256*table_part+:256] <= beat_data_q;
+  assign table_beat  = beat_valid_q && (beat_index_q >= BeatWidth'(TableBeat))
+                       && (beat_index_q < BeatWidth'(TableBeat + TableBeats));
+  assign table_part = PartWidth'(beat_index_q - BeatWidth'(TableBeat));
+  assign table_write = table_beat || (table_word_q != '0);
+  assign table_word = table_beat ? '0 : table_word_q;
+  assign table_stall = table_write && (table_word != WordWidth'(WordsPerBeat - 1));
+  assign table_busy = table_write || table_we_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_word_q <= '0;
+      table_we_o   <= 1'b0;
+    end else begin
+      table_word_q <= table_write ? table_word + 1'b1 : '0;
+      table_we_o   <= table_write;
     end
   end
 
-  // The lanes see one registered table, so the buffer select and its fanout
-  // stay out of the lookup stage
   always_ff @(posedge clk_i) begin
-    table_out_q <= table_q[table_pbuf_i];
+    if (table_beat) begin
+      table_part_q <= table_part;
+      table_pbuf_q <= beat_pbuf_q;
+    end
   end
 
-  assign table_o = table_out_q;
+  // Write address and data are registered once more ahead of their fanout to
+  // every lane
+  always_ff @(posedge clk_i) begin
+    if (table_write) begin
+      table_addr_o <= {
+        table_beat ? beat_pbuf_q : table_pbuf_q, table_beat ? table_part : table_part_q, table_word
+      };
+      table_wdata_o <= beat_data_q[TableWidth*table_word+:TableWidth];
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -277,6 +311,9 @@ module cgn_vpu_param
 `ifndef SYNTHESIS
   a_beat_bound :
   assert property (@(posedge clk_i) !rst_ni || (beat_q < BeatWidth'(BlockBeats)));
+
+  a_table_whole :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) table_beat |-> (table_word_q == '0));
 
   a_param_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
