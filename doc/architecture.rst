@@ -54,8 +54,8 @@ cgn_seq     Layer program walk, time blocks, output and row groups,         Prog
             hazards, parameter prefetch, depthwise overlap
 cgn_mxu     64 x 64 weight-stationary array with shadow weights,            Accumulator RAM 512 x 64 x 32 bits
             accumulator passes
-cgn_vpu     Post-processing (bias, requantization, activation, residual),   Two parameter buffers, depthwise
-            depthwise engine, logits                                        window
+cgn_vpu     Post-processing (bias, requantization, activation, residual),   Two parameter buffers, activation
+            depthwise engine, logits                                        table RAM per lane, depthwise window
 cgn_beam    Log-softmax, candidate generation with fold, sorted queue       Two logit banks per lane
             (one per lane)
 cgn_trace   Back-pointers, traceback, qualities, moves, result writes       Two 32 KiB back-pointer banks per
@@ -155,8 +155,9 @@ steps t + j x d - P to t + j x d - P + 3 by its weight j, and the four sums then
 at one step per cycle. Kernels of 4 taps or more therefore take k / 4 cycles per step, and kernels of 1 to 3 taps
 one cycle per step, which is 15 cycles per 256-channel frame at kernel 15.
 
-Input steps sit in a 128-step window of four banks, interleaved by step modulo four, so the four steps of one cycle
-always come from four different banks at any dilation. Each input word of a command is read once and unpacked into
+Input steps sit in a window of four banks, interleaved by step modulo four, so the four steps of one cycle
+always come from four different banks at any dilation. The window holds 128 steps, or 256 steps at 16 lanes or fewer, where
+the banks are doubled in depth so that they map onto regfile macros instead of flops. Each input word of a command is read once and unpacked into
 one step per cycle. A narrow input (fewer than ArrayDim channels) is read in its packed layout, where a step may straddle two
 words, and runs as one group with the unused lanes masked. Steps outside the input are zero taps and are never read,
 which forms the halos at the chunk edges, and the halo of a time block is read again by the next block. A quad starts
@@ -175,6 +176,13 @@ step of a group never hold back the tap rate.
 Post-processing takes 64 INT32 sums per cycle. It adds the bias, multiplies by the 16-bit multiplier, shifts with
 rounding half away from zero and saturates to INT8, then applies ReLU or the activation table and adds the residual.
 The final layer instead saturates to 16-bit Q5.10 logits and writes them to the lane's logit bank.
+
+Every lane has its own activation table RAM, which holds the tables of both parameter buffers as 64-bit words of
+eight entries. The saturated value addresses the word in the cycle it is formed, and the lane selects the byte one
+cycle later, so the lookup keeps the latency of the requantizer. A parameter load writes each table beat to every
+lane's RAM as four words in consecutive cycles and holds the parameter stream for three cycles per beat. Two tables
+are exactly 4,096 bits, which the RAM wrapper would keep in flops, so the RAM is 128 words deep and fills one regfile
+macro with its upper half unused.
 
 5 Decoder Lanes
 ===============
