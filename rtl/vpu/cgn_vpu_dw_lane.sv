@@ -7,10 +7,9 @@ module cgn_vpu_dw_lane
   import cgn_pkg::*;
 #(
   parameter int unsigned Steps     = 4,
-  parameter int unsigned DaccWidth = 20
+  parameter int unsigned DaccWidth = 19
 ) (
   input  logic                      clk_i,
-  input  logic                      mul_en_i,
   input  logic        [  Steps-1:0] mask_i,
   input  logic        [Steps*8-1:0] x_i,
   input  logic signed [        7:0] weight_i,
@@ -24,30 +23,23 @@ module cgn_vpu_dw_lane
   output logic signed [        7:0] value_o
 );
 
+  // Fifteen products of -128 x -128 sum to 245,760, inside 19 bits
   typedef logic signed [DaccWidth-1:0] dacc_t;
 
   // ---------------------------------------------------------------------------
-  // Products
-  // ---------------------------------------------------------------------------
-  logic signed [15:0] product_q[Steps];
-
-  always_ff @(posedge clk_i) begin
-    if (mul_en_i) begin
-      for (int step = 0; step < Steps; step++) begin
-        product_q[step] <= mask_i[step] ? $signed(x_i[8*step+:8]) * weight_i : 16'sd0;
-      end
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Accumulators and output shift register
+  // Multiply-accumulate and output shift register
   // ---------------------------------------------------------------------------
   dacc_t acc_q [Steps];
   dacc_t hold_q[Steps];
   dacc_t sum   [Steps];
 
+  // Masked steps multiply a zero operand, which keeps the product and the
+  // accumulation in one adder tree
   for (genvar step = 0; step < Steps; step++) begin : g_sum
-    assign sum[step] = (acc_first_i ? dacc_t'(0) : acc_q[step]) + DaccWidth'(product_q[step]);
+    logic signed [7:0] x;
+
+    assign x         = mask_i[step] ? $signed(x_i[8*step+:8]) : 8'sd0;
+    assign sum[step] = (acc_first_i ? dacc_t'(0) : acc_q[step]) + DaccWidth'(x * weight_i);
   end
 
   // A finished quad replaces the shift register. The previous quad has left
@@ -78,7 +70,9 @@ module cgn_vpu_dw_lane
   logic [ 4:0] table_addr;
   // verilator lint_on UNUSEDSIGNAL
 
-  cgn_vpu_lane u_lane (
+  cgn_vpu_lane #(
+    .StageParams(1'b0)
+  ) u_lane (
     .clk_i       (clk_i),
     .acc_i       (32'(hold_q[0])),
     .bias_i      (bias_i),

@@ -5,7 +5,9 @@
 
 module cgn_vpu_lane
   import cgn_pkg::*;
-(
+#(
+  parameter bit StageParams = 1'b1
+) (
   input  logic               clk_i,
   input  logic signed [31:0] acc_i,
   input  logic signed [31:0] bias_i,
@@ -22,6 +24,7 @@ module cgn_vpu_lane
 );
 
   localparam int unsigned WideWidth = 52;
+  localparam int unsigned ProductWidth = 49;
   localparam int unsigned ShiftCap = 50;
   localparam int unsigned KWidth = 6;
 
@@ -65,40 +68,61 @@ module cgn_vpu_lane
   // ---------------------------------------------------------------------------
   // Bias
   // ---------------------------------------------------------------------------
-  logic signed [      32:0] biased_q;
-  logic        [      15:0] mult1_q;
-  logic        [KWidth-1:0] k1_q;
+  logic signed [32:0] biased_q;
 
   always_ff @(posedge clk_i) begin
     biased_q <= 33'(acc_i) + 33'(bias_i);
-    mult1_q  <= mult_i;
-    k1_q     <= clamp_shift(shift_i);
   end
 
   // ---------------------------------------------------------------------------
-  // Multiply, split into two 16-bit halves
+  // Multiplier and shift alignment
   // ---------------------------------------------------------------------------
-  logic        [      31:0] low_q;
-  logic signed [      33:0] high_q;
-  logic                     negative2_q;
-  logic        [KWidth-1:0] k2_q;
+  logic [      15:0] mult;
+  logic [KWidth-1:0] k2;
+  logic [KWidth-1:0] k3;
+
+  if (StageParams) begin : g_staged
+    logic [      15:0] mult1_q;
+    logic [KWidth-1:0] k1_q;
+    logic [KWidth-1:0] k2_q;
+    logic [KWidth-1:0] k3_q;
+
+    always_ff @(posedge clk_i) begin
+      mult1_q <= mult_i;
+      k1_q    <= clamp_shift(shift_i);
+      k2_q    <= k1_q;
+      k3_q    <= k2_q;
+    end
+
+    assign mult = mult1_q;
+    assign k2   = k2_q;
+    assign k3   = k3_q;
+  end else begin : g_held
+    // The parameters are held for a whole command and change only while the
+    // pipeline is empty, so every stage reads them directly
+    assign mult = mult_i;
+    assign k2   = clamp_shift(shift_i);
+    assign k3   = k2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiply
+  // ---------------------------------------------------------------------------
+  logic signed [ProductWidth-1:0] product_q;
+  logic                           negative2_q;
 
   always_ff @(posedge clk_i) begin
-    low_q       <= biased_q[15:0] * mult1_q;
-    high_q      <= $signed(biased_q[32:16]) * $signed({1'b0, mult1_q});
+    product_q   <= ProductWidth'($signed(biased_q) * $signed({1'b0, mult}));
     negative2_q <= biased_q[32];
-    k2_q        <= k1_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Combine the halves and add the rounding constant
+  // Rounding constant
   // ---------------------------------------------------------------------------
-  wide_t              rounded_q;
-  logic  [KWidth-1:0] k3_q;
+  wide_t rounded_q;
 
   always_ff @(posedge clk_i) begin
-    rounded_q <= (wide_t'(high_q) <<< 16) + wide_t'({1'b0, low_q}) + round_const(k2_q, negative2_q);
-    k3_q <= k2_q;
+    rounded_q <= wide_t'(product_q) + round_const(k2, negative2_q);
   end
 
   // ---------------------------------------------------------------------------
@@ -116,7 +140,7 @@ module cgn_vpu_lane
   logic        [ 7:0] looked_up;
   logic signed [ 8:0] res_sum;
 
-  assign shifted      = rounded_q >>> k3_q;
+  assign shifted      = rounded_q >>> k3;
   assign sat_value    = sat8(shifted);
   assign relu_value   = (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
   assign entry        = {!relu_value[7], relu_value[6:0]};
