@@ -441,11 +441,16 @@ module cgn_vpu_dw
   quad_cnt_t                oper_real_q;
   logic      [VecWidth-1:0] oper_x_q     [Steps];
   logic      [VecWidth-1:0] oper_w_q;
+  logic                     prod_valid_q;
+  logic                     prod_first_q;
+  logic                     prod_last_q;
+  quad_cnt_t                prod_real_q;
   spad_addr_t               out_next_q;
   quad_tag_t                quad_tag_q;
   quad_tag_t                quad_tag;
   quad_tag_t                read_tag_q;
   quad_tag_t                oper_tag_q;
+  quad_tag_t                prod_tag_q;
 
   // Output address, valid lanes and last flag travel with their quad, so the
   // next command can set up while this one drains.
@@ -462,6 +467,7 @@ module cgn_vpu_dw
       quad_tag_q <= '0;
       read_tag_q <= '0;
       oper_tag_q <= '0;
+      prod_tag_q <= '0;
     end else begin
       if (state_q == DwSetup) begin
         out_next_q <= (cmd_q.out_base >> ByteWidth) + spad_addr_t'(cmd_q.group);
@@ -471,6 +477,7 @@ module cgn_vpu_dw
       quad_tag_q <= quad_tag;
       read_tag_q <= quad_tag;
       oper_tag_q <= read_tag_q;
+      prod_tag_q <= oper_tag_q;
     end
   end
 
@@ -490,6 +497,10 @@ module cgn_vpu_dw
       oper_last_q  <= 1'b0;
       oper_mask_q  <= '0;
       oper_real_q  <= '0;
+      prod_valid_q <= 1'b0;
+      prod_first_q <= 1'b0;
+      prod_last_q  <= 1'b0;
+      prod_real_q  <= '0;
     end else begin
       if (quad_start) begin
         real_q <= quad_real;
@@ -506,6 +517,10 @@ module cgn_vpu_dw
       oper_last_q  <= read_last_q;
       oper_mask_q  <= read_mask_q;
       oper_real_q  <= read_real_q;
+      prod_valid_q <= oper_valid_q;
+      prod_first_q <= oper_first_q;
+      prod_last_q  <= oper_last_q;
+      prod_real_q  <= oper_real_q;
     end
   end
 
@@ -540,12 +555,12 @@ module cgn_vpu_dw
       shift_stride_q <= '0;
       shift_lanes_q  <= '0;
       shift_last_q   <= 1'b0;
-    end else if (oper_valid_q && oper_last_q) begin
-      shift_left_q   <= oper_real_q;
-      shift_addr_q   <= oper_tag_q.addr;
-      shift_stride_q <= spad_addr_t'(oper_tag_q.stride);
-      shift_lanes_q  <= oper_tag_q.lanes;
-      shift_last_q   <= oper_tag_q.last;
+    end else if (prod_valid_q && prod_last_q) begin
+      shift_left_q   <= prod_real_q;
+      shift_addr_q   <= prod_tag_q.addr;
+      shift_stride_q <= spad_addr_t'(prod_tag_q.stride);
+      shift_lanes_q  <= prod_tag_q.lanes;
+      shift_last_q   <= prod_tag_q.last;
     end else if (shift_out) begin
       shift_left_q <= shift_left_q - 1'b1;
       shift_addr_q <= shift_addr_q + shift_stride_q;
@@ -567,9 +582,9 @@ module cgn_vpu_dw
       .mask_i     (oper_mask_q),
       .x_i        (x),
       .weight_i   (oper_w_q[8*lane+:8]),
-      .acc_en_i   (oper_valid_q),
-      .acc_first_i(oper_first_q),
-      .acc_last_i (oper_last_q),
+      .acc_en_i   (prod_valid_q),
+      .acc_first_i(prod_first_q),
+      .acc_last_i (prod_last_q),
       .shift_i    (shift_out),
       .bias_i     (prm_bias_i[32*lane+:32]),
       .mult_i     (prm_mult_i[16*lane+:16]),
@@ -608,7 +623,8 @@ module cgn_vpu_dw
 
   // Requantizers hold nothing of a previous command. A quad cannot start
   // before the parameter read, so active_q stands for the tap walk.
-  assign rq_clear = !active_q && !read_valid_q && !oper_valid_q && !shift_out && !emit_busy;
+  assign rq_clear = !active_q && !read_valid_q && !oper_valid_q && !prod_valid_q && !shift_out
+                    && !emit_busy;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -626,7 +642,7 @@ module cgn_vpu_dw
 
   a_quad_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    oper_valid_q && oper_last_q |-> (shift_left_q <= 3'd1));
+    prod_valid_q && prod_last_q |-> (shift_left_q <= 3'd1));
 
   // Formal form: a step never lands on a window row still to be read
   a_window_room :

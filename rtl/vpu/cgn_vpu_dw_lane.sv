@@ -27,19 +27,31 @@ module cgn_vpu_dw_lane
   typedef logic signed [DaccWidth-1:0] dacc_t;
 
   // ---------------------------------------------------------------------------
-  // Multiply-accumulate and output shift register
+  // Products
+  // ---------------------------------------------------------------------------
+  // The products load in every cycle, because the accumulators take them only
+  // with acc_en_i. Masked steps multiply a zero operand.
+  logic signed [15:0] product_q[Steps];
+
+  for (genvar step = 0; step < Steps; step++) begin : g_product
+    logic signed [7:0] x;
+
+    assign x = mask_i[step] ? $signed(x_i[8*step+:8]) : 8'sd0;
+
+    always_ff @(posedge clk_i) begin
+      product_q[step] <= x * weight_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Accumulators and output shift register
   // ---------------------------------------------------------------------------
   dacc_t acc_q [Steps];
   dacc_t hold_q[Steps];
   dacc_t sum   [Steps];
 
-  // Masked steps multiply a zero operand, which keeps the product and the
-  // accumulation in one adder tree
   for (genvar step = 0; step < Steps; step++) begin : g_sum
-    logic signed [7:0] x;
-
-    assign x         = mask_i[step] ? $signed(x_i[8*step+:8]) : 8'sd0;
-    assign sum[step] = (acc_first_i ? dacc_t'(0) : acc_q[step]) + DaccWidth'(x * weight_i);
+    assign sum[step] = (acc_first_i ? dacc_t'(0) : acc_q[step]) + DaccWidth'(product_q[step]);
   end
 
   // A finished quad replaces the shift register. The previous quad has left
