@@ -155,17 +155,17 @@ steps t + j x d - P to t + j x d - P + 3 by its weight j, and the four sums then
 at one step per cycle. Kernels of 4 taps or more therefore take k / 4 cycles per step, and kernels of 1 to 3 taps
 one cycle per step, which is 15 cycles per 256-channel frame at kernel 15.
 
-Input steps sit in a window of four banks, interleaved by step modulo four, so the four steps of one cycle
-always come from four different banks at any dilation. The window holds 128 steps, or 256 steps at 16 lanes or fewer, where
-the banks are doubled in depth so that they map onto regfile macros instead of flops. Each input word of a command is read once and unpacked into
-one step per cycle. A narrow input (fewer than ArrayDim channels) is read in its packed layout, where a step may straddle two
-words, and runs as one group with the unused lanes masked. Steps outside the input are zero taps and are never read,
-which forms the halos at the chunk edges, and the halo of a time block is read again by the next block. A quad starts
-once all of its input steps are in the window, so a command first reads (k - 1) x d + 4 steps before its first quad.
-The next command is accepted as soon as the current one has started its last quad. Output addresses and lane masks
-travel with each quad, so the new command can set up and read its halo while the old one drains, and only its
-parameter read waits until the old results have left the requantizers.
-The depthwise region always holds one word per step and group, also for narrow maps.
+Input steps sit in a window of four banks, interleaved by step modulo four, so the four steps of one cycle always come
+from four different banks at any dilation. The window holds 128 steps, or 256 steps at 16 lanes or fewer, where the
+banks are doubled in depth so that they map onto regfile macros instead of flops. Each input word of a command is read
+once and unpacked into one step per cycle. A narrow input (fewer than ArrayDim channels) is read in its packed layout,
+where a step may straddle two words, and runs as one group with the unused lanes masked. Steps outside the input are
+zero taps and are never read, which forms the halos at the chunk edges, and the halo of a time block is read again by
+the next block. A quad starts once all of its input steps are in the window, so a command first reads (k - 1) x d + 4
+steps before its first quad. The next command is accepted as soon as the current one has started its last quad. Output
+addresses and lane masks travel with each quad, so the new command can set up and read its halo while the old one
+drains, and only its parameter read waits until the old results have left the requantizers. The depthwise region
+always holds one word per step and group, also for narrow maps.
 
 The engine reads and writes the scratchpad through two streams of its own, so the one write and up to one read per
 step of a group never hold back the tap rate.
