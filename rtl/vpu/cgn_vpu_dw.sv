@@ -95,8 +95,6 @@ module cgn_vpu_dw
 
   // Parameters are read once the previous command has left the requantizers
   assign prm_rd_en_o    = prm_pending_q && rq_clear;
-  assign prm_rd_pbuf_o  = cmd_q.pbuf;
-  assign prm_rd_group_o = cmd_q.group;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -142,6 +140,18 @@ module cgn_vpu_dw
     end else if (prm_rd_en_o) begin
       prm_pending_q <= 1'b0;
       prm_loaded_q  <= 1'b1;
+    end
+  end
+
+  // The read address keeps its own copy of pbuf and group, so the fanout to
+  // the parameter RAM address pins stays off the setup arithmetic
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prm_rd_pbuf_o  <= 1'b0;
+      prm_rd_group_o <= '0;
+    end else if (cmd_take) begin
+      prm_rd_pbuf_o  <= dw_i.pbuf;
+      prm_rd_group_o <= dw_i.group;
     end
   end
 
@@ -376,9 +386,11 @@ module cgn_vpu_dw
     assign issue_mask[step] = (sample >= 0) && (sample < step_t'(cmd_q.t_len));
   end
 
-  // Bank b holds the one step of s .. s + 3 congruent to b modulo four
+  // Bank b holds the one step of s .. s + 3 congruent to b modulo four. The
+  // banks read in every cycle of a run, because issue would otherwise fan out
+  // to the enable of every window macro on the tap-walk path.
   for (genvar bank = 0; bank < Steps; bank++) begin : g_row
-    assign win_rd_en[bank]  = issue;
+    assign win_rd_en[bank]  = (state_q == DwRun);
     assign win_rd_row[bank] = RowWidth'((issue_step + step_t'(Steps - 1 - bank)) >>> 2);
   end
 
