@@ -30,7 +30,9 @@ module cgn_vpu_dw_fetch
   localparam int unsigned Dim = Cfg.ArrayDim;
   localparam int unsigned VecWidth = Dim * 8;
   localparam int unsigned ByteWidth = $clog2(Dim);
-  localparam int unsigned QueueDepth = 16;
+  // Sixteen words of sixteen lanes are 2,048 bits, which the RAM wrapper keeps
+  // in flops, so narrow arrays get a queue deep enough for regfile macros
+  localparam int unsigned QueueDepth = (Dim > 16) ? 16 : 64;
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
 
   // ---------------------------------------------------------------------------
