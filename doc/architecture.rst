@@ -153,19 +153,22 @@ consecutive output steps, and its own requantizer and parameter read port, so it
 sharing either. A quad of four output steps takes one cycle per tap. In cycle j every lane multiplies the four input
 steps t + j x d - P to t + j x d - P + 3 by its weight j, and the four sums then leave through the lane's requantizer
 at one step per cycle. Kernels of 4 taps or more therefore take k / 4 cycles per step, and kernels of 1 to 3 taps
-one cycle per step, which is 15 cycles per 256-channel frame at kernel 15.
+one cycle per step, which is 15 cycles per 256-channel frame at kernel 15. Each product is registered and added into a
+sum of 19 bits, which holds fifteen products of -128 x -128. The last tap copies the four sums into a shift register
+that feeds the requantizer, so the next quad can start its sums at once.
 
 Input steps sit in a window of four banks, interleaved by step modulo four, so the four steps of one cycle always come
 from four different banks at any dilation. The window holds 128 steps, or 256 steps at 16 lanes or fewer, where the
 banks are doubled in depth so that they map onto regfile macros instead of flops. Each input word of a command is read
-once and unpacked into one step per cycle. A narrow input (fewer than ArrayDim channels) is read in its packed layout,
-where a step may straddle two words, and runs as one group with the unused lanes masked. Steps outside the input are
-zero taps and are never read, which forms the halos at the chunk edges, and the halo of a time block is read again by
-the next block. A quad starts once all of its input steps are in the window, so a command first reads (k - 1) x d + 4
-steps before its first quad. The next command is accepted as soon as the current one has started its last quad. Output
-addresses and lane masks travel with each quad, so the new command can set up and read its halo while the old one
-drains, and only its parameter read waits until the old results have left the requantizers. The depthwise region
-always holds one word per step and group, also for narrow maps.
+once, waits in a word queue and is unpacked into one step per cycle. The queue holds 16 words, or 64 words at 16 lanes
+or fewer, again so that it maps onto regfile macros. A narrow input (fewer than ArrayDim channels) is read in its
+packed layout, where a step may straddle two words, and runs as one group with the unused lanes masked. Steps outside
+the input are zero taps and are never read, which forms the halos at the chunk edges, and the halo of a time block is
+read again by the next block. A quad starts once all of its input steps are in the window, so a command first reads (k
+- 1) x d + 4 steps before its first quad. The next command is accepted as soon as the current one has started its last
+quad. Output addresses and lane masks travel with each quad, so the new command can set up and read its halo while the
+old one drains, and only its parameter read waits until the old results have left the requantizers. The depthwise
+region always holds one word per step and group, also for narrow maps.
 
 The engine reads and writes the scratchpad through two streams of its own, so the one write and up to one read per
 step of a group never hold back the tap rate.
@@ -176,6 +179,14 @@ step of a group never hold back the tap rate.
 Post-processing takes 64 INT32 sums per cycle. It adds the bias, multiplies by the 16-bit multiplier, shifts with
 rounding half away from zero and saturates to INT8, then applies ReLU or the activation table and adds the residual.
 The final layer instead saturates to 16-bit Q5.10 logits and writes them to the lane's logit bank.
+
+The lanes of post-processing and the requantizers of the depthwise engine are one design (cgn_vpu_lane) of six
+stages: bias, multiply, rounding constant, shift and saturation, activation, residual. Each has one multiplier, a
+radix-4 Booth multiplier of the 33-bit biased sum by the unsigned 16-bit multiplier, written out in the RTL because it
+maps onto fewer cells than the multiplier that synthesis builds from a product operator. The shift is
+clamped at 50, beyond which every product gives zero. Post-processing reads a new parameter record in every vector
+cycle and stages the multiplier and the shift beside the data, while the depthwise requantizers read parameters that
+are held for the whole command and need no staging.
 
 Every lane has its own activation table RAM, which holds the tables of both parameter buffers as 64-bit words of
 eight entries. The saturated value addresses the word in the cycle it is formed, and the lane selects the byte one

@@ -54,8 +54,8 @@ module cgn_vpu_lane
     return negative ? half - 1 : half;
   endfunction
 
-  // Radix-4 Booth product of a signed sum and an unsigned multiplier. It
-  // takes about a fifth fewer cells than the array multiplier of the flow.
+  // Radix-4 Booth product of a signed sum and an unsigned multiplier, written
+  // out because it maps onto fewer cells than the flow's product operator
   function automatic logic signed [ProductWidth-1:0] booth_product(logic signed [32:0] a,
                                                                   logic        [15:0] b);
     logic [            18:0] bits;

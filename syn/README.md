@@ -13,7 +13,7 @@ The top Makefile includes syn.mk and gate.mk, which provide the targets below.
 | Target | Variables | Result |
 |---|---|---|
 | `make pnr` | `UNIT` (default cgn_regs), `PNR_STAGE` (default finish) | Flow run of one unit to the given stage, then the reports of section 4 |
-| `make synth` | `SYN_UNITS` (default every unit) | Synthesis at the default configuration and the table of section 6 in $(BUILD)/syn/summary.md |
+| `make synth` | `SYN_UNITS` (default every unit) | Synthesis at the default configuration and the table of section 7 in $(BUILD)/syn/summary.md |
 | `make synth-<unit>` | none | Synthesis and reports of one unit at the default configuration |
 | `make syn-report` | `SYN_RUN_UNIT`, `SYN_RUN_DIR` | Reports of an existing run directory |
 | `make syn-ramcheck` | none | Macro-mapped RAM wrappers checked against flop models |
@@ -51,7 +51,7 @@ A run is reported stage by stage. report.tcl loads the synthesis, floorplan and 
 
 The reset net and the data nets are unbuffered until placement. The report excludes reset paths from the data lines with a false path of its own, which never reaches the constraints. For the synthesis and floorplan stages it also buffers and resizes its loaded copy with `repair_design`, which has no wires to work with and is never written back, so that logic depth can be told apart from unbuffered fanout. Logic levels count the cells between the launching register (or input) and the endpoint. Cell counts and areas exclude tap, filler and decap cells.
 
-flow_report.py then reads the flow's own synthesis statistics (synth_stat.txt), every stage summary and, after routing, the router's DRC report (5_route_drc.rpt), and prints one line per stage with cells, flops, macros, area, the DRC count and setup and hold slack at WC and BC. It fails on a missing report, on a missing header, corner or field, and on any line it cannot parse. `make pnr`, `make synth` and `make synth-<unit>` call it, and `make synth` uses its `--table` option for section 6.
+flow_report.py then reads the flow's own synthesis statistics (synth_stat.txt), every stage summary and, after routing, the router's DRC report (5_route_drc.rpt), and prints one line per stage with cells, flops, macros, area, the DRC count and setup and hold slack at WC and BC. It fails on a missing report, on a missing header, corner or field, and on any line it cannot parse. `make pnr`, `make synth` and `make synth-<unit>` call it, and `make synth` uses its `--table` option for section 7.
 
 ## 5 Matrix unit at full size
 
@@ -62,7 +62,19 @@ cgn_mxu at 64 by 64 holds 4,096 processing elements, too many to flatten in one 
 
 The row is timed alone under the constraints of section 3, so its partial-sum input carries the 750 ps input budget although in the array it is driven directly by the previous row's registers. The surrounding logic (input skew and output de-skew chains, accumulators, output buffer and RAM macros) is timed with the row's Liberty model, whose setup and clock-to-output arcs also close the paths from one row into the next. The abstract pins have no shapes, because the row's pins are placed only during placement, so the abstract serves timing and cannot floorplan cgn_mxu. The cells of the whole unit are 64 times those of the row plus those of the rest.
 
-## 6 Results
+## 6 Vector unit at full size
+
+cgn_vpu at 64 lanes holds 128 requantizers, 64 in post-processing and 64 in the depthwise engine, and is synthesized in three designs in the same way as cgn_mxu.
+
+1. The post-processing lane, cgn_vpu_lane (bias, Booth multiplier, rounding, shift, saturation, table byte select and residual add), is synthesized alone and taken to floorplan for its abstract.
+2. The depthwise lane, cgn_vpu_dw_lane (four MACs with 19-bit sums, the shift register to the requantizer, and its own cgn_vpu_lane), is taken the same way.
+3. cgn_vpu is synthesized with both lanes as black boxes and reads 64 instances of each as macros. The two abstracts are copied into one folder, $(BUILD)/syn/cgn_vpu_blocks, which is the `CGN_BLOCK_DIR` of this run.
+
+`make synth-cgn_vpu` runs the three designs in turn, and `make synth-cgn_vpu_lane` or `make synth-cgn_vpu_dw_lane` runs one lane alone. The lanes have no Cfg parameter, so they are the same design at both sizes. Each lane is timed alone under the constraints of section 3, so its inputs carry the 750 ps input budget although in cgn_vpu they come from registers and RAM outputs, and the rest of cgn_vpu is timed with the lanes' Liberty models. The whole unit has 64 times the cells of each lane plus those of the rest.
+
+Both lanes meet the clock with margin, as given in the table of section 7. Their worst paths end at the product register of the requantizer (26 logic levels in the depthwise lane, starting at the multiplier input). Writing the product as a radix-4 Booth multiplier took the post-processing lane from 5,425 to 4,969 cells and its slack from +538 to +751 ps, and the depthwise lane from 8,085 to 7,758 cells and from +380 to +502 ps. At 16 lanes the lanes alone are 16 x (4,969 + 7,758) = 203,632 cells, above the 184,988 cells of cgn_mxu at the floorplan of the place-and-route build, before the rest of cgn_vpu is counted.
+
+## 7 Results
 
 `make synth` (NUM_CORES=2) produced the table below from the synthesis stage of each design, at the default configuration and the slow corner. Failing ends count data endpoints with negative setup slack before buffering.
 
@@ -76,12 +88,14 @@ The row is timed alone under the constraints of section 3, so its partial-sum in
 | cgn_spad | 217,878 | 11,246 | 128 | +1,305 | 0 | +1,305 | `make synth-cgn_spad` |
 | cgn_mxu_row | 42,719 | 4,032 | 0 | +751 | 0 | +751 | `make synth-cgn_mxu_row` |
 | cgn_mxu | 111,306 | 67,607 | 256 | -2,537 | 1811 | +786 | `make synth-cgn_mxu` |
+| cgn_vpu_lane | 4,969 | 241 | 0 | +751 | 0 | +751 | `make synth-cgn_vpu_lane` |
+| cgn_vpu_dw_lane | 7,758 | 375 | 0 | +502 | 0 | +502 | `make synth-cgn_vpu_dw_lane` |
 
 cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole of cgn_mxu therefore has 2,845,322 cells and 325,655 flops (64 rows of 42,719 cells and 4,032 flops, plus 111,306 and 67,607). Its negative slack before buffering comes from unbuffered nets such as `read_tag`, where one INVx1 drives 129 loads and 640 fF. After `repair_design` the worst path has +786 ps.
 
-cgn_seq, cgn_trace, cgn_beam and cgn_vpu are still being changed and were not synthesized at full size for this table.
+cgn_seq, cgn_trace and cgn_beam are still being changed and were not synthesized at full size for this table. The two vpu lane rows were run with NUM_CORES=2 by `make synth-cgn_vpu`, whose third design, cgn_vpu with the 128 lanes as macros, had not finished synthesis when the table was written, so the whole of cgn_vpu has no figure yet.
 
-## 7 Gate-level runs
+## 8 Gate-level runs
 
 The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration). The netlist measured below was made with the flow's memory limit (`SYNTH_MEMORY_MAX_BITS`) raised to 8,192 bits, because the survivor array of cgn_beam_search was then read as a 4,960-bit memory. The survivors are now separate registers, so the target keeps the flow's limit of 4,096 bits, and it has not been run since. Both targets fail when a tool, the netlist, a cell model or a testbench file is missing, and both run under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) to protect the shared machine.
 
@@ -100,6 +114,6 @@ The cost was measured on the shared machine with NUM_CORES=2, next to a layout r
 
 Synthesis passes the front end and coarse synthesis in about 20 minutes and then hands ABC a single flattened module of 1,343,118 logic nodes. A first gate-xcheck run under a 10 GB cap ran out of memory in iverilog, so the default cap is 18 GB. The Verilator build of gate-smoke held 13.2 GB for most of its run and had written no C++ after 8 minutes, when it was stopped at the end of the session, so the smoke test has not been run on the netlist. Its C++ compile would come on top of that.
 
-## 8 Macro models
+## 9 Macro models
 
 rtl/lib/cgn_asap7_macros.sv declares the macros with the pin names of their Liberty views. The flow blackboxes them by name, and the bodies serve simulation with `CGN_ASAP7_MACROS` defined. tb_cgn_ram_asap7.sv compares both wrappers, built from these models, against flop reference models over several array shapes. `make syn-ramcheck` builds and runs it with Verilator.
