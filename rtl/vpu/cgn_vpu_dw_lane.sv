@@ -7,10 +7,9 @@ module cgn_vpu_dw_lane
   import cgn_pkg::*;
 #(
   parameter int unsigned Steps     = 4,
-  parameter int unsigned DaccWidth = 20
+  parameter int unsigned DaccWidth = 19
 ) (
   input  logic                      clk_i,
-  input  logic                      mul_en_i,
   input  logic        [  Steps-1:0] mask_i,
   input  logic        [Steps*8-1:0] x_i,
   input  logic signed [        7:0] weight_i,
@@ -24,18 +23,23 @@ module cgn_vpu_dw_lane
   output logic signed [        7:0] value_o
 );
 
+  // Fifteen products of -128 x -128 sum to 245,760, inside 19 bits
   typedef logic signed [DaccWidth-1:0] dacc_t;
 
   // ---------------------------------------------------------------------------
   // Products
   // ---------------------------------------------------------------------------
+  // The products load in every cycle, because the accumulators take them only
+  // with acc_en_i. Masked steps multiply a zero operand.
   logic signed [15:0] product_q[Steps];
 
-  always_ff @(posedge clk_i) begin
-    if (mul_en_i) begin
-      for (int step = 0; step < Steps; step++) begin
-        product_q[step] <= mask_i[step] ? $signed(x_i[8*step+:8]) * weight_i : 16'sd0;
-      end
+  for (genvar step = 0; step < Steps; step++) begin : g_product
+    logic signed [7:0] x;
+
+    assign x = mask_i[step] ? $signed(x_i[8*step+:8]) : 8'sd0;
+
+    always_ff @(posedge clk_i) begin
+      product_q[step] <= x * weight_i;
     end
   end
 
@@ -73,23 +77,27 @@ module cgn_vpu_dw_lane
   // Requantization
   // ---------------------------------------------------------------------------
   // verilator lint_off UNUSEDSIGNAL
-  // Depthwise results never leave as logits
+  // Depthwise results never leave as logits or look up a table
   logic [15:0] logit;
+  logic [ 4:0] table_addr;
   // verilator lint_on UNUSEDSIGNAL
 
-  cgn_vpu_lane u_lane (
-    .clk_i     (clk_i),
-    .acc_i     (32'(hold_q[0])),
-    .bias_i    (bias_i),
-    .mult_i    (mult_i),
-    .shift_i   (rq_shift_i),
-    .relu_i    (1'b0),
-    .table_en_i(1'b0),
-    .table_i   ('0),
-    .residual_i(1'b0),
-    .res_i     (8'sd0),
-    .value_o   (value_o),
-    .logit_o   (logit)
+  cgn_vpu_lane #(
+    .StageParams(1'b0)
+  ) u_lane (
+    .clk_i       (clk_i),
+    .acc_i       (32'(hold_q[0])),
+    .bias_i      (bias_i),
+    .mult_i      (mult_i),
+    .shift_i     (rq_shift_i),
+    .relu_i      (1'b0),
+    .table_en_i  (1'b0),
+    .table_addr_o(table_addr),
+    .table_word_i('0),
+    .residual_i  (1'b0),
+    .res_i       (8'sd0),
+    .value_o     (value_o),
+    .logit_o     (logit)
   );
 
 endmodule

@@ -5,24 +5,35 @@
 
 module cgn_vpu_lane
   import cgn_pkg::*;
-(
-  input  logic                    clk_i,
-  input  logic signed [     31:0] acc_i,
-  input  logic signed [     31:0] bias_i,
-  input  logic        [     15:0] mult_i,
-  input  logic        [      5:0] shift_i,
-  input  logic                    relu_i,
-  input  logic                    table_en_i,
-  input  logic        [256*8-1:0] table_i,
-  input  logic                    residual_i,
-  input  logic signed [      7:0] res_i,
-  output logic signed [      7:0] value_o,
-  output logic signed [     15:0] logit_o
+#(
+  parameter bit StageParams = 1'b1
+) (
+  input  logic               clk_i,
+  input  logic signed [31:0] acc_i,
+  input  logic signed [31:0] bias_i,
+  input  logic        [15:0] mult_i,
+  input  logic        [ 5:0] shift_i,
+  input  logic               relu_i,
+  input  logic               table_en_i,
+  output logic        [ 4:0] table_addr_o,
+  input  logic        [63:0] table_word_i,
+  input  logic               residual_i,
+  input  logic signed [ 7:0] res_i,
+  output logic signed [ 7:0] value_o,
+  output logic signed [15:0] logit_o
 );
 
   localparam int unsigned WideWidth = 52;
+  localparam int unsigned ProductWidth = 49;
   localparam int unsigned ShiftCap = 50;
   localparam int unsigned KWidth = 6;
+  localparam int unsigned Digits = 9;
+
+  // Every Booth row is added with its sign bit inverted, which is worth
+  // 2^33 too much per row, so the sum starts at minus those nine weights
+  localparam logic [ProductWidth-1:0] SignFix = ProductWidth'(-(
+      (64'd1 << 33) + (64'd1 << 35) + (64'd1 << 37) + (64'd1 << 39) + (64'd1 << 41)
+    + (64'd1 << 43) + (64'd1 << 45) + (64'd1 << 47) + (64'd1 << 49)));
 
   typedef logic signed [WideWidth-1:0] wide_t;
 
@@ -41,6 +52,45 @@ module cgn_vpu_lane
     end
     half = wide_t'(1) <<< (k - 1'b1);
     return negative ? half - 1 : half;
+  endfunction
+
+  // Radix-4 Booth product of a signed sum and an unsigned multiplier, written
+  // out because it maps onto fewer cells than the flow's product operator
+  function automatic logic signed [ProductWidth-1:0] booth_product(logic signed [32:0] a,
+                                                                  logic        [15:0] b);
+    logic [            18:0] bits;
+    logic [ProductWidth-1:0] sum;
+    logic                    neg_prev;
+
+    bits     = {2'b00, b, 1'b0};
+    sum      = SignFix;
+    neg_prev = 1'b0;
+    for (int digit = 0; digit < Digits; digit++) begin
+      logic [ 2:0] triplet;
+      logic        one;
+      logic        two;
+      logic        neg;
+      logic [33:0] magnitude;
+      logic [33:0] row;
+      logic [35:0] term;
+
+      triplet   = bits[2*digit+:3];
+      one       = triplet[0] ^ triplet[1];
+      two       = (triplet[2] & ~triplet[1] & ~triplet[0]) | (~triplet[2] & triplet[1] & triplet[0]);
+      neg       = triplet[2];
+      magnitude = one ? {a[32], a} : (two ? {a, 1'b0} : '0);
+      row       = neg ? ~magnitude : magnitude;
+
+      // The +1 of a negated row rides in the two free bits below the next row
+      term = {~row[33], row[32:0], 1'b0, neg_prev};
+      if (digit == 0) begin
+        sum = sum + ProductWidth'(term >> 2);
+      end else begin
+        sum = sum + (ProductWidth'(term) << (2 * digit - 2));
+      end
+      neg_prev = neg;
+    end
+    return sum + (ProductWidth'(neg_prev) << (2 * (Digits - 1)));
   endfunction
 
   function automatic logic signed [7:0] sat8(wide_t value);
@@ -64,84 +114,94 @@ module cgn_vpu_lane
   // ---------------------------------------------------------------------------
   // Bias
   // ---------------------------------------------------------------------------
-  logic signed [      32:0] biased_q;
-  logic        [      15:0] mult1_q;
-  logic        [KWidth-1:0] k1_q;
+  logic signed [32:0] biased_q;
 
   always_ff @(posedge clk_i) begin
     biased_q <= 33'(acc_i) + 33'(bias_i);
-    mult1_q  <= mult_i;
-    k1_q     <= clamp_shift(shift_i);
   end
 
   // ---------------------------------------------------------------------------
-  // Multiply, split into two 16-bit halves
+  // Multiplier and shift alignment
   // ---------------------------------------------------------------------------
-  logic        [      31:0] low_q;
-  logic signed [      33:0] high_q;
-  logic                     negative2_q;
-  logic        [KWidth-1:0] k2_q;
+  logic [      15:0] mult;
+  logic [KWidth-1:0] k2;
+  logic [KWidth-1:0] k3;
+
+  if (StageParams) begin : g_staged
+    logic [      15:0] mult1_q;
+    logic [KWidth-1:0] k1_q;
+    logic [KWidth-1:0] k2_q;
+    logic [KWidth-1:0] k3_q;
+
+    always_ff @(posedge clk_i) begin
+      mult1_q <= mult_i;
+      k1_q    <= clamp_shift(shift_i);
+      k2_q    <= k1_q;
+      k3_q    <= k2_q;
+    end
+
+    assign mult = mult1_q;
+    assign k2   = k2_q;
+    assign k3   = k3_q;
+  end else begin : g_held
+    // The parameters are held for a whole command and change only while the
+    // pipeline is empty, so every stage reads them directly
+    assign mult = mult_i;
+    assign k2   = clamp_shift(shift_i);
+    assign k3   = k2;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Multiply
+  // ---------------------------------------------------------------------------
+  logic signed [ProductWidth-1:0] product_q;
+  logic                           negative2_q;
 
   always_ff @(posedge clk_i) begin
-    low_q       <= biased_q[15:0] * mult1_q;
-    high_q      <= $signed(biased_q[32:16]) * $signed({1'b0, mult1_q});
+    product_q   <= booth_product(biased_q, mult);
     negative2_q <= biased_q[32];
-    k2_q        <= k1_q;
   end
 
   // ---------------------------------------------------------------------------
-  // Combine the halves and add the rounding constant
+  // Rounding constant
   // ---------------------------------------------------------------------------
-  wide_t              rounded_q;
-  logic  [KWidth-1:0] k3_q;
+  wide_t rounded_q;
 
   always_ff @(posedge clk_i) begin
-    rounded_q <= (wide_t'(high_q) <<< 16) + wide_t'({1'b0, low_q}) + round_const(k2_q, negative2_q);
-    k3_q <= k2_q;
+    rounded_q <= wide_t'(product_q) + round_const(k2, negative2_q);
   end
 
   // ---------------------------------------------------------------------------
   // Shift, saturate and activation
   // ---------------------------------------------------------------------------
-  logic signed [  7:0] sat_q;
-  logic        [ 15:0] row_q;
-  logic        [ 15:0] column_q;
-  logic signed [ 15:0] logit4_q;
-  logic signed [  7:0] act_q;
-  logic signed [ 15:0] logit5_q;
-  wide_t               shifted;
-  logic signed [  7:0] sat_value;
-  logic signed [  7:0] relu_value;
-  logic        [  7:0] entry;
-  logic        [  7:0] looked_up;
-  logic        [127:0] row_entries;
-  logic signed [  8:0] res_sum;
+  logic signed [ 7:0] sat_q;
+  logic        [ 2:0] byte_q;
+  logic signed [15:0] logit4_q;
+  logic signed [ 7:0] act_q;
+  logic signed [15:0] logit5_q;
+  wide_t              shifted;
+  logic signed [ 7:0] sat_value;
+  logic signed [ 7:0] relu_value;
+  logic        [ 7:0] entry;
+  logic        [ 7:0] looked_up;
+  logic signed [ 8:0] res_sum;
 
-  assign shifted    = rounded_q >>> k3_q;
-  assign sat_value  = sat8(shifted);
-  assign relu_value = (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
-  assign entry      = {!relu_value[7], relu_value[6:0]};
+  assign shifted      = rounded_q >>> k3;
+  assign sat_value    = sat8(shifted);
+  assign relu_value   = (relu_i && sat_value[7]) ? 8'sd0 : sat_value;
+  assign entry        = {!relu_value[7], relu_value[6:0]};
 
-  // The table entry is held as two one-hot selects, which keeps every select
-  // line at a fanout of 128 or less
+  // The table RAM sits outside the lane and returns the word of eight entries
+  // that holds the entry one cycle later
+  assign table_addr_o = entry[7:3];
+
   always_ff @(posedge clk_i) begin
     sat_q    <= relu_value;
-    row_q    <= 16'(1) << entry[7:4];
-    column_q <= 16'(1) << entry[3:0];
+    byte_q   <= entry[2:0];
     logit4_q <= sat16(shifted);
   end
 
-  // Table lookup
-  always_comb begin
-    row_entries = '0;
-    for (int row = 0; row < 16; row++) begin
-      row_entries |= {128{row_q[row]}} & table_i[128*row+:128];
-    end
-    looked_up = '0;
-    for (int column = 0; column < 16; column++) begin
-      looked_up |= {8{column_q[column]}} & row_entries[8*column+:8];
-    end
-  end
+  assign looked_up = table_word_i[8*byte_q+:8];
 
   always_ff @(posedge clk_i) begin
     act_q    <= table_en_i ? looked_up : sat_q;
