@@ -6,10 +6,17 @@
 GATE_DIR      := $(SYN_BUILD)/gate
 GATE_RUN      := $(GATE_DIR)/cgn_top_pnr
 GATE_NETLIST  := $(GATE_RUN)/results/asap7/cgn_top_pnr/base/1_2_yosys.v
+GATE_CANON    := $(GATE_RUN)/results/asap7/cgn_top_pnr/base/1_1_yosys_canonicalize.rtlil
+GATE_HIER_TCL := $(abspath syn/gate_hier.tcl)
 GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_COMB     := $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
                    OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v)
 GATE_SEQ      := $(GATE_CELL_DIR)/asap7sc7p5t_SEQ_RVT_TT_220101.v
+GATE_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_LIBERTY  := $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
+                   INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz)
+GATE_CELLS    := $(GATE_DIR)/cells/cgn_gate_cells.v
+GATE_SPLIT    := $(GATE_DIR)/split
 GATE_PKGS     := rtl/pkg/cgn_axi_pkg.sv rtl/pkg/cgn_pkg.sv
 GATE_MACROS   := rtl/lib/cgn_asap7_macros.sv
 GATE_TIME     := /usr/bin/time -f "%e s, peak %M KB"
@@ -19,36 +26,66 @@ GATE_TIME     := /usr/bin/time -f "%e s, peak %M KB"
 GATE_MEM_LIMIT ?= 18000000
 GATE_ULIMIT    := ulimit -v $(GATE_MEM_LIMIT) &&
 
+# Wall-clock limit (s) on each build and run
+GATE_TIMEOUT   ?= 5400
+GATE_LIMITS    := $(GATE_ULIMIT) timeout $(GATE_TIMEOUT)
+
 # -----------------------------------------------------------------------------
 # Netlist from the flow's synthesis, place-and-route configuration
 # -----------------------------------------------------------------------------
 gate-netlist:
 	@mkdir -p $(GATE_RUN)
-	@echo "== synth cgn_top_pnr (place-and-route configuration)"
+	@[ ! $(GATE_CANON) -ot $(GATE_HIER_TCL) ] || rm -f $(GATE_CANON)
+	@echo "== synth cgn_top_pnr (place-and-route configuration, unit hierarchy)"
 	@$(GATE_TIME) -o $(GATE_RUN)/synth_time.txt $(ORFS) UNIT=cgn_top_pnr WORK_HOME=$(GATE_RUN) \
-	  $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
+	  SYNTH_CANONICALIZE_TCL=$(GATE_HIER_TCL) $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
 	  || { tail -30 $(GATE_RUN)/flow.log; exit 1; }
 	@test -s $(GATE_NETLIST)
-	@echo "netlist: $$(grep -m1 -E '^ +[0-9]+ +[0-9.E+]+ cells$$' \
-	  $(GATE_RUN)/reports/asap7/cgn_top_pnr/base/synth_stat.txt | awk '{print $$1}') cells"
+	@echo "synth: $$(cat $(GATE_RUN)/synth_time.txt)"
+	@echo "netlist: $$(awk '/design hierarchy/ {top = 1} top && / cells$$/ {print $$1; exit}' \
+	  $(GATE_RUN)/reports/asap7/cgn_top_pnr/base/synth_stat.txt) cells"
+
+# -----------------------------------------------------------------------------
+# Combinational cells from the Liberty functions
+# -----------------------------------------------------------------------------
+# Every input pattern of every cell is compared against the PDK model in Icarus
+gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
+	@mkdir -p $(GATE_DIR)/cells
+	@$(PYTHON) dv/gate/cgn_gate_cells.py $(GATE_LIBERTY) -o $(GATE_CELLS) --check $(GATE_DIR)/cells/tb_gate_cells.sv
+	@iverilog -g2012 -s tb_gate_cells -o $(GATE_DIR)/cells/tb_gate_cells.vvp $(GATE_DIR)/cells/tb_gate_cells.sv \
+	  $(GATE_COMB) > $(GATE_DIR)/cells/build.log 2>&1 || { tail -20 $(GATE_DIR)/cells/build.log; exit 1; }
+	@vvp -n $(GATE_DIR)/cells/tb_gate_cells.vvp > $(GATE_DIR)/cells/check.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/cells/check.log; exit 1; }
+	@grep -qx PASS $(GATE_DIR)/cells/check.log || { tail -20 $(GATE_DIR)/cells/check.log; exit 1; }
+	@echo "gate cells: $$(grep -E "cells, [0-9]+ mismatches" $(GATE_DIR)/cells/check.log)"
 
 # -----------------------------------------------------------------------------
 # smoke test in Verilator
 # -----------------------------------------------------------------------------
-GATE_VFLAGS := --binary --timing -O1 -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-SPECIFYIGN \
-               --x-assign unique --x-initial unique --output-split-cfuncs 500 +define+CGN_ASAP7_MACROS
+# Each unit of the netlist is verilated and compiled as a block of its own
+# (dv/gate/cgn_gate.vlt), and the blocks find their modules one file each in
+# the split folder, so no Verilator run parses the whole netlist.
+GATE_VFLAGS := --binary --timing --hierarchical -O1 -j $(JOBS) --build-jobs $(JOBS) \
+               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-SPECIFYIGN \
+               --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 500 \
+               +define+CGN_ASAP7_MACROS
 
-gate-smoke: gate-netlist $(GATE_COMB) dv/gate/cgn_gate_flops.v dv/gate/tb_gate_top.sv
+$(GATE_SPLIT)/cgn_top_pnr.v: $(GATE_NETLIST) dv/gate/cgn_gate_split.py
+	@$(PYTHON) dv/gate/cgn_gate_split.py $(GATE_NETLIST) -o $(GATE_SPLIT)
+
+gate-smoke: gate-netlist gate-cells dv/gate/cgn_gate_flops.v dv/gate/cgn_gate.vlt dv/gate/tb_gate_top.sv
+	@$(MAKE) --no-print-directory BUILD=$(BUILD) $(GATE_SPLIT)/cgn_top_pnr.v
 	@mkdir -p $(GATE_DIR)/smoke
 	@echo "== verilator tb_gate_top"
-	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/smoke/build_time.txt $(VERILATOR) $(GATE_VFLAGS) \
-	  -Idv/model -Idv/tb $(GATE_PKGS) dv/tb/cgn_tb_if.sv dv/tb/cgn_tb_pkg.sv \
-	  $(GATE_COMB) dv/gate/cgn_gate_flops.v $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_top.sv \
+	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/smoke/build_time.txt $(VERILATOR) $(GATE_VFLAGS) \
+	  dv/gate/cgn_gate.vlt -Idv/model -Idv/tb $(GATE_PKGS) dv/tb/cgn_tb_if.sv dv/tb/cgn_tb_pkg.sv \
+	  $(GATE_CELLS) dv/gate/cgn_gate_flops.v $(GATE_MACROS) -y $(GATE_SPLIT) +libext+.v dv/gate/tb_gate_top.sv \
 	  $(wildcard dv/model/cgn_*.cpp) -CFLAGS -O1 --top-module tb_gate_top -Mdir $(GATE_DIR)/smoke \
 	  > $(GATE_DIR)/smoke/build.log 2>&1 || { tail -30 $(GATE_DIR)/smoke/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/smoke/build_time.txt)"
-	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/smoke/run_time.txt $(GATE_DIR)/smoke/Vtb_gate_top $(VRUN) +verilator+seed+$(SEED) \
-	  +seed=$(SEED) +test=smoke > $(GATE_DIR)/smoke/smoke.log 2>&1 || { tail -20 $(GATE_DIR)/smoke/smoke.log; exit 1; }
+	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/smoke/run_time.txt $(GATE_DIR)/smoke/Vtb_gate_top $(VRUN) \
+	  +verilator+seed+$(SEED) +seed=$(SEED) +test=smoke > $(GATE_DIR)/smoke/smoke.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/smoke/smoke.log; exit 1; }
 	@echo "run: $$(cat $(GATE_DIR)/smoke/run_time.txt)"
 	@grep -E "^[0-9]+ passed, 0 failed" $(GATE_DIR)/smoke/smoke.log | grep -qv "^0 passed" \
 	  || { tail -20 $(GATE_DIR)/smoke/smoke.log; exit 1; }
@@ -60,16 +97,16 @@ gate-smoke: gate-netlist $(GATE_COMB) dv/gate/cgn_gate_flops.v dv/gate/tb_gate_t
 gate-xcheck: gate-netlist $(GATE_COMB) $(GATE_SEQ) dv/gate/tb_gate_xcheck.sv
 	@mkdir -p $(GATE_DIR)/xcheck
 	@echo "== iverilog tb_gate_xcheck"
-	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt iverilog -g2012 -DCGN_ASAP7_MACROS -s tb_gate_xcheck \
-	  -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv $(GATE_COMB) $(GATE_SEQ) \
+	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt iverilog -g2012 -DCGN_ASAP7_MACROS \
+	  -s tb_gate_xcheck -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv $(GATE_COMB) $(GATE_SEQ) \
 	  $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_xcheck.sv \
 	  > $(GATE_DIR)/xcheck/build.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/xcheck/build_time.txt)"
-	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
+	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
 	  > $(GATE_DIR)/xcheck/xcheck.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
 	@echo "run: $$(cat $(GATE_DIR)/xcheck/run_time.txt)"
 	@grep -qx PASS $(GATE_DIR)/xcheck/xcheck.log || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
 	@echo "gate xcheck: $$(grep -E "checks, [0-9]+ unknown" $(GATE_DIR)/xcheck/xcheck.log)"
 
-.PHONY: gate-netlist gate-smoke gate-xcheck
+.PHONY: gate-netlist gate-cells gate-smoke gate-xcheck
 .NOTPARALLEL: synth gate-smoke gate-xcheck
