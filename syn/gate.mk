@@ -48,7 +48,8 @@ gate-netlist:
 # -----------------------------------------------------------------------------
 # Combinational cells from the Liberty functions
 # -----------------------------------------------------------------------------
-# Every input pattern of every cell is compared against the PDK model in Icarus
+# Every pattern of 0, 1 and X on the inputs of every cell is compared against
+# the PDK model in Icarus
 gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
 	@mkdir -p $(GATE_DIR)/cells
 	@$(PYTHON) dv/gate/cgn_gate_cells.py $(GATE_LIBERTY) -o $(GATE_CELLS) --check $(GATE_DIR)/cells/tb_gate_cells.sv
@@ -57,7 +58,7 @@ gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
 	@vvp -n $(GATE_DIR)/cells/tb_gate_cells.vvp > $(GATE_DIR)/cells/check.log 2>&1 \
 	  || { tail -20 $(GATE_DIR)/cells/check.log; exit 1; }
 	@grep -qx PASS $(GATE_DIR)/cells/check.log || { tail -20 $(GATE_DIR)/cells/check.log; exit 1; }
-	@echo "gate cells: $$(grep -E "cells, [0-9]+ mismatches" $(GATE_DIR)/cells/check.log)"
+	@echo "gate cells: $$(grep -E "cells, [0-9]+ patterns, [0-9]+ mismatches" $(GATE_DIR)/cells/check.log)"
 
 # -----------------------------------------------------------------------------
 # smoke test in Verilator

@@ -6,9 +6,10 @@
 """Write one continuous assignment per output pin for every combinational cell
 of the given Liberty files, for Verilator gate-level builds.
 
-With --check, also write an Icarus testbench that drives every input pattern of
-each cell into both the written model (renamed with a prefix) and the PDK model
-of the same name, and fails on any difference.
+With --check, also write an Icarus testbench that drives every pattern of 0, 1
+and X on the inputs of each cell into both the written model (renamed with a
+prefix) and the PDK model of the same name, and fails on any difference, X
+included.
 """
 
 import argparse
@@ -25,7 +26,7 @@ STATE_RE = re.compile(r'^\s*(ff|latch|ff_bank|latch_bank|statetable)\s*\(')
 TRISTATE_RE = re.compile(r'^\s*three_state\s*:')
 EXPRESSION_CHARS = re.compile(r'^[\w\s!*+^()]*$')
 IMPLICIT_AND = re.compile(r'[\w)]\s+[\w(!]')
-MAX_CHECK_INPUTS = 12
+MAX_CHECK_INPUTS = 10
 
 
 class Cell:
@@ -150,10 +151,15 @@ def check_bench(cells, prefix):
         lines.append('')
 
     lines.append('  initial begin')
+    lines.append('    int rest;')
     for index, cell in enumerate(cells):
-        patterns = 1 << len(cell.inputs)
+        patterns = 3 ** len(cell.inputs)
         lines.append(f'    for (int value = 0; value < {patterns}; value++) begin')
-        lines.append(f'      in_{index} = value;')
+        lines.append('      rest = value;')
+        lines.append(f'      for (int position = 0; position < {max(len(cell.inputs), 1)}; position++) begin')
+        lines.append(f"        in_{index}[position] = rest % 3 == 2 ? 1'bx : 1'(rest % 3);")
+        lines.append('        rest /= 3;')
+        lines.append('      end')
         lines.append('      #1;')
         lines.append(f'      if (pdk_{index} !== lite_{index}) begin')
         lines.append('        num_errors++;')
@@ -161,7 +167,8 @@ def check_bench(cells, prefix):
                      f'in_{index}, pdk_{index}, lite_{index});')
         lines.append('      end')
         lines.append('    end')
-    lines.append(f'    $display("%0d cells, %0d mismatches", {len(cells)}, num_errors);')
+    total = sum(3 ** len(cell.inputs) for cell in cells)
+    lines.append(f'    $display("%0d cells, %0d patterns, %0d mismatches", {len(cells)}, {total}, num_errors);')
     lines.append('    if (num_errors == 0) $display("PASS");')
     lines.append('    else $display("FAIL");')
     lines.append('    $finish;')
