@@ -33,12 +33,14 @@ GATE_LIMITS    := $(GATE_ULIMIT) timeout $(GATE_TIMEOUT)
 # -----------------------------------------------------------------------------
 # Netlist from the flow's synthesis, place-and-route configuration
 # -----------------------------------------------------------------------------
+# The netlist serves logic simulation only, so ABC maps with the flow's area
+# script. The timing-driven script spent 10 minutes on each decoder queue.
 gate-netlist:
 	@mkdir -p $(GATE_RUN)
 	@[ ! $(GATE_CANON) -ot $(GATE_HIER_TCL) ] || rm -f $(GATE_CANON)
 	@echo "== synth cgn_top_pnr (place-and-route configuration, unit hierarchy)"
 	@$(GATE_TIME) -o $(GATE_RUN)/synth_time.txt $(ORFS) UNIT=cgn_top_pnr WORK_HOME=$(GATE_RUN) \
-	  SYNTH_CANONICALIZE_TCL=$(GATE_HIER_TCL) $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
+	  SYNTH_CANONICALIZE_TCL=$(GATE_HIER_TCL) ABC_AREA=1 $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
 	  || { tail -30 $(GATE_RUN)/flow.log; exit 1; }
 	@test -s $(GATE_NETLIST)
 	@echo "synth: $$(cat $(GATE_RUN)/synth_time.txt)"
@@ -63,34 +65,49 @@ gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
 # -----------------------------------------------------------------------------
 # smoke test in Verilator
 # -----------------------------------------------------------------------------
-# Each unit of the netlist is verilated and compiled as a block of its own
-# (dv/gate/cgn_gate.vlt), and the blocks find their modules one file each in
-# the split folder, so no Verilator run parses the whole netlist.
-GATE_VFLAGS := --binary --timing --hierarchical -O1 -j $(JOBS) --build-jobs $(JOBS) \
-               -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD -Wno-SPECIFYIGN \
-               --x-assign unique --x-initial unique --output-split 20000 --output-split-cfuncs 500 \
-               +define+CGN_ASAP7_MACROS
+# Each unit of the netlist is verilated and compiled on its own into a library
+# (--lib-create), one at a time, and the testbench links the libraries. Every
+# Verilator run finds its modules one file each in the split folder, so none
+# of them parses the whole netlist. Verilator's own --hierarchical mode cannot
+# be used, because it passes the testbench and its delays to every block.
+GATE_UNITS  := cgn_regs cgn_mtab cgn_cmd cgn_dma cgn_sig cgn_spad cgn_seq cgn_mxu cgn_vpu cgn_beam cgn_trace
+GATE_VFLAGS := -O1 -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+               -Wno-SPECIFYIGN --x-assign unique --x-initial unique --output-split 20000 \
+               --output-split-cfuncs 500 +define+CGN_ASAP7_MACROS -CFLAGS -O1
+GATE_VCELLS := $(GATE_CELLS) dv/gate/cgn_gate_flops.v $(GATE_MACROS) -y $(GATE_SPLIT) +libext+.v
+GATE_SMOKE  := $(GATE_DIR)/smoke
 
 $(GATE_SPLIT)/cgn_top_pnr.v: $(GATE_NETLIST) dv/gate/cgn_gate_split.py
 	@$(PYTHON) dv/gate/cgn_gate_split.py $(GATE_NETLIST) -o $(GATE_SPLIT)
 
-gate-smoke: gate-netlist gate-cells dv/gate/cgn_gate_flops.v dv/gate/cgn_gate.vlt dv/gate/tb_gate_top.sv
+gate-smoke: gate-netlist gate-cells dv/gate/cgn_gate_flops.v dv/gate/tb_gate_top.sv
 	@$(MAKE) --no-print-directory BUILD=$(BUILD) $(GATE_SPLIT)/cgn_top_pnr.v
-	@mkdir -p $(GATE_DIR)/smoke
+	@mkdir -p $(GATE_SMOKE) && rm -f $(GATE_SMOKE)/blocks.f
+	@set -e; blocks=$$(cd $(GATE_SPLIT) && ls $(addsuffix __*.v,$(GATE_UNITS)) | sed 's/\.v$$//'); \
+	[ -n "$$blocks" ] || { echo "no unit modules in $(GATE_SPLIT)"; exit 1; }; \
+	for block in $$blocks; do \
+	  echo "== verilator $$block"; \
+	  ( $(GATE_LIMITS) $(GATE_TIME) -o $(GATE_SMOKE)/$$block.time $(VERILATOR) --cc --build $(GATE_VFLAGS) \
+	    $(GATE_VCELLS) $(GATE_SPLIT)/$$block.v --top-module $$block --lib-create $$block \
+	    -Mdir $(GATE_SMOKE)/$$block ) > $(GATE_SMOKE)/$$block.log 2>&1 \
+	    || { tail -30 $(GATE_SMOKE)/$$block.log; exit 1; }; \
+	  echo "build: $$(cat $(GATE_SMOKE)/$$block.time)"; \
+	  echo "$(GATE_SMOKE)/$$block/$$block.sv $(GATE_SMOKE)/$$block/lib$$block.a" >> $(GATE_SMOKE)/blocks.f; \
+	done
 	@echo "== verilator tb_gate_top"
-	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/smoke/build_time.txt $(VERILATOR) $(GATE_VFLAGS) \
-	  dv/gate/cgn_gate.vlt -Idv/model -Idv/tb $(GATE_PKGS) dv/tb/cgn_tb_if.sv dv/tb/cgn_tb_pkg.sv \
-	  $(GATE_CELLS) dv/gate/cgn_gate_flops.v $(GATE_MACROS) -y $(GATE_SPLIT) +libext+.v dv/gate/tb_gate_top.sv \
-	  $(wildcard dv/model/cgn_*.cpp) -CFLAGS -O1 --top-module tb_gate_top -Mdir $(GATE_DIR)/smoke \
-	  > $(GATE_DIR)/smoke/build.log 2>&1 || { tail -30 $(GATE_DIR)/smoke/build.log; exit 1; }
-	@echo "build: $$(cat $(GATE_DIR)/smoke/build_time.txt)"
-	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/smoke/run_time.txt $(GATE_DIR)/smoke/Vtb_gate_top $(VRUN) \
-	  +verilator+seed+$(SEED) +seed=$(SEED) +test=smoke > $(GATE_DIR)/smoke/smoke.log 2>&1 \
-	  || { tail -20 $(GATE_DIR)/smoke/smoke.log; exit 1; }
-	@echo "run: $$(cat $(GATE_DIR)/smoke/run_time.txt)"
-	@grep -E "^[0-9]+ passed, 0 failed" $(GATE_DIR)/smoke/smoke.log | grep -qv "^0 passed" \
-	  || { tail -20 $(GATE_DIR)/smoke/smoke.log; exit 1; }
-	@echo "gate smoke: $$(grep -E "passed, [0-9]+ failed" $(GATE_DIR)/smoke/smoke.log | tail -1)"
+	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_SMOKE)/build_time.txt $(VERILATOR) --binary --timing $(GATE_VFLAGS) \
+	  -Idv/model -Idv/tb $(GATE_PKGS) dv/tb/cgn_tb_if.sv dv/tb/cgn_tb_pkg.sv $(GATE_VCELLS) \
+	  -f $(GATE_SMOKE)/blocks.f dv/gate/tb_gate_top.sv $(wildcard dv/model/cgn_*.cpp) \
+	  --top-module tb_gate_top -Mdir $(GATE_SMOKE)/top \
+	  > $(GATE_SMOKE)/build.log 2>&1 || { tail -30 $(GATE_SMOKE)/build.log; exit 1; }
+	@echo "build: $$(cat $(GATE_SMOKE)/build_time.txt)"
+	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_SMOKE)/run_time.txt $(GATE_SMOKE)/top/Vtb_gate_top $(VRUN) \
+	  +verilator+seed+$(SEED) +seed=$(SEED) +test=smoke > $(GATE_SMOKE)/smoke.log 2>&1 \
+	  || { tail -20 $(GATE_SMOKE)/smoke.log; exit 1; }
+	@echo "run: $$(cat $(GATE_SMOKE)/run_time.txt)"
+	@grep -E "^[0-9]+ passed, 0 failed" $(GATE_SMOKE)/smoke.log | grep -qv "^0 passed" \
+	  || { tail -20 $(GATE_SMOKE)/smoke.log; exit 1; }
+	@echo "gate smoke: $$(grep -E "passed, [0-9]+ failed" $(GATE_SMOKE)/smoke.log | tail -1)"
 
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus, with the PDK cell models unchanged
