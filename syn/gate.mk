@@ -110,14 +110,20 @@ gate-smoke: gate-netlist gate-cells dv/gate/cgn_gate_flops.v dv/gate/tb_gate_top
 	@echo "gate smoke: $$(grep -E "passed, [0-9]+ failed" $(GATE_SMOKE)/smoke.log | tail -1)"
 
 # -----------------------------------------------------------------------------
-# Reset from X in Icarus, with the PDK cell models unchanged
+# Reset from X in Icarus
 # -----------------------------------------------------------------------------
-gate-xcheck: gate-netlist $(GATE_COMB) $(GATE_SEQ) dv/gate/tb_gate_xcheck.sv
+# The combinational cells are the Liberty models, which gate-cells has shown to
+# treat X exactly as the PDK models do, and the flip-flops are the PDK models
+# with their UDP tables. GATE_XCHECK_COMB='$(GATE_COMB)' takes the PDK
+# combinational models instead.
+GATE_XCHECK_COMB ?= $(GATE_CELLS)
+
+gate-xcheck: gate-netlist gate-cells $(GATE_SEQ) dv/gate/tb_gate_xcheck.sv
 	@mkdir -p $(GATE_DIR)/xcheck
 	@echo "== iverilog tb_gate_xcheck"
 	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt iverilog -g2012 -DCGN_ASAP7_MACROS \
-	  -s tb_gate_xcheck -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv $(GATE_COMB) $(GATE_SEQ) \
-	  $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_xcheck.sv \
+	  -s tb_gate_xcheck -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv $(GATE_XCHECK_COMB) \
+	  $(GATE_SEQ) $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_xcheck.sv \
 	  > $(GATE_DIR)/xcheck/build.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/xcheck/build_time.txt)"
 	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
