@@ -33,14 +33,16 @@ GATE_LIMITS    := $(GATE_ULIMIT) timeout $(GATE_TIMEOUT)
 # -----------------------------------------------------------------------------
 # Netlist from the flow's synthesis, place-and-route configuration
 # -----------------------------------------------------------------------------
-# The netlist serves logic simulation only, so ABC maps with the flow's area
-# script. The timing-driven script spent 10 minutes on each decoder queue.
+# The netlist serves logic simulation only, so ABC maps with a short script
+# (gate_abc.script). The flow's timing-driven script spent 10 minutes and its
+# area script 4 minutes on each decoder queue, 5 seconds with this one.
 gate-netlist:
 	@mkdir -p $(GATE_RUN)
 	@[ ! $(GATE_CANON) -ot $(GATE_HIER_TCL) ] || rm -f $(GATE_CANON)
 	@echo "== synth cgn_top_pnr (place-and-route configuration, unit hierarchy)"
 	@$(GATE_TIME) -o $(GATE_RUN)/synth_time.txt $(ORFS) UNIT=cgn_top_pnr WORK_HOME=$(GATE_RUN) \
-	  SYNTH_CANONICALIZE_TCL=$(GATE_HIER_TCL) ABC_AREA=1 $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
+	  SYNTH_CANONICALIZE_TCL=$(GATE_HIER_TCL) \
+	  SYNTH_SCRIPT=$(abspath syn/gate_synth.tcl) GATE_ABC_SCRIPT=$(abspath syn/gate_abc.script) $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
 	  || { tail -30 $(GATE_RUN)/flow.log; exit 1; }
 	@test -s $(GATE_NETLIST)
 	@echo "synth: $$(cat $(GATE_RUN)/synth_time.txt)"
