@@ -70,8 +70,9 @@ gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
 # Each unit of the netlist is verilated and compiled on its own into a library
 # (--lib-create), one at a time, and the testbench links the libraries. Every
 # Verilator run finds its modules one file each in the split folder, so none
-# of them parses the whole netlist. Verilator's own --hierarchical mode cannot
-# be used, because it passes the testbench and its delays to every block.
+# of them parses the whole netlist, and the combinational cells come as
+# assignments. Verilator's own --hierarchical mode cannot be used, because it
+# passes the testbench and its delays to every block.
 GATE_UNITS  := cgn_regs cgn_mtab cgn_cmd cgn_dma cgn_sig cgn_spad cgn_seq cgn_mxu cgn_vpu cgn_beam cgn_trace
 GATE_VFLAGS := -O1 -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
                -Wno-SPECIFYIGN --x-assign unique --x-initial unique --output-split 20000 \
@@ -79,8 +80,8 @@ GATE_VFLAGS := -O1 -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-sty
 GATE_VCELLS := $(GATE_CELLS) dv/gate/cgn_gate_flops.v $(GATE_MACROS) -y $(GATE_SPLIT) +libext+.v
 GATE_SMOKE  := $(GATE_DIR)/smoke
 
-$(GATE_SPLIT)/cgn_top_pnr.v: $(GATE_NETLIST) dv/gate/cgn_gate_split.py
-	@$(PYTHON) dv/gate/cgn_gate_split.py $(GATE_NETLIST) -o $(GATE_SPLIT)
+$(GATE_SPLIT)/cgn_top_pnr.v: $(GATE_NETLIST) $(GATE_CELLS) dv/gate/cgn_gate_split.py
+	@$(PYTHON) dv/gate/cgn_gate_split.py $(GATE_NETLIST) -o $(GATE_SPLIT) --cells $(GATE_CELLS)
 
 gate-smoke: gate-netlist gate-cells dv/gate/cgn_gate_flops.v dv/gate/tb_gate_top.sv
 	@$(MAKE) --no-print-directory BUILD=$(BUILD) $(GATE_SPLIT)/cgn_top_pnr.v

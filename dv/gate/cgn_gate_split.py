@@ -1,13 +1,21 @@
 #!/usr/bin/env python3
 # =============================================================================
 # cgn_gate_split.py
-# One file per module of a hierarchical netlist
+# Netlist split per module, cells written as assignments
 # =============================================================================
 """Split a Yosys netlist into one file per module, named after the module, for
-Verilator's library search (-y). Modules that the front end named after their
-instance path (cgn_vpu_lane$cgn_top_pnr.u_top.u_vpu.g_lane[0].u_lane) are
-renamed to plain identifiers (cgn_vpu_lane__u_vpu__g_lane_0__u_lane), in their
-headers and wherever they are instantiated.
+Verilator's library search (-y).
+
+Modules that the front end named after their instance path
+(cgn_vpu_lane$cgn_top_pnr.u_top.u_vpu.g_lane[0].u_lane) are renamed to plain
+identifiers (cgn_vpu_lane__u_vpu__g_lane_0__u_lane), in their headers and
+wherever they are instantiated.
+
+With --cells, every instance of a combinational cell of that file (as written
+by cgn_gate_cells.py) is replaced by one continuous assignment per connected
+output, the cell function with its pins replaced by their nets. Verilator
+inlines cell instances in a time that grows with the square of their number
+in a module, and assignments avoid that step.
 """
 
 import argparse
@@ -17,7 +25,39 @@ import sys
 
 ESCAPED_RE = re.compile(r'\\(cgn_\w+)\$(\S+)\s')
 MODULE_RE = re.compile(r'^module\s+(\S+)\s*\(')
+INSTANCE_RE = re.compile(r'^\s+(\w+)\s+(\S+)\s+\($')
+PIN_RE = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
+CELL_MODULE_RE = re.compile(r'^module\s+(\w+)\s*\(')
+CELL_PORT_RE = re.compile(r'^\s+(input|output)\s+(\w+)')
+CELL_ASSIGN_RE = re.compile(r'^\s+assign\s+(\w+)\s*=\s*(.*);$')
 PATH_PREFIX = 'cgn_top_pnr.u_top.'
+
+
+class CellFunction:
+    def __init__(self):
+        self.inputs = []
+        self.outputs = {}
+
+
+def read_cells(path):
+    cells = {}
+    cell = None
+    for line in path.read_text().splitlines():
+        match = CELL_MODULE_RE.match(line)
+        if match:
+            cell = cells.setdefault(match.group(1), CellFunction())
+            continue
+        if cell is None:
+            continue
+        match = CELL_PORT_RE.match(line)
+        if match and match.group(1) == 'input':
+            cell.inputs.append(match.group(2))
+        match = CELL_ASSIGN_RE.match(line)
+        if match:
+            cell.outputs[match.group(1)] = match.group(2)
+    if not cells:
+        sys.exit(f'{path}: no cells')
+    return cells
 
 
 def plain_name(unit, path):
@@ -27,12 +67,40 @@ def plain_name(unit, path):
     return unit + '__' + '__'.join(parts) + ' '
 
 
+def cell_assignments(cells, kind, name, pin_lines):
+    cell = cells[kind]
+    nets = {}
+    for line in pin_lines:
+        match = PIN_RE.match(line)
+        if not match:
+            sys.exit(f'{name}: cannot read pin line "{line.strip()}"')
+        nets[match.group(1)] = match.group(2)
+
+    def substitute(match):
+        pin = match.group(0)
+        if pin not in cell.inputs:
+            return pin
+        if not nets.get(pin, '').strip():
+            sys.exit(f'{kind} {name}: input {pin} is not connected')
+        return f'({nets[pin]})'
+
+    lines = []
+    for output, function in cell.outputs.items():
+        net = nets.get(output, '').strip()
+        if net:
+            expression = re.sub(r"(?<!')\b[A-Za-z_]\w*\b", substitute, function)
+            lines.append(f'  assign {nets[output]} = {expression};\n')
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument('netlist', type=pathlib.Path)
     parser.add_argument('-o', '--output', type=pathlib.Path, required=True, help='output folder')
+    parser.add_argument('--cells', type=pathlib.Path, help='combinational cells to write as assignments')
     args = parser.parse_args()
 
+    cells = read_cells(args.cells) if args.cells else {}
     args.output.mkdir(parents=True, exist_ok=True)
     for stale in args.output.glob('*.v'):
         stale.unlink()
@@ -49,28 +117,50 @@ def main():
     modules = []
     lines = []
     name = None
+    instance = None
+    num_assigned = 0
     with open(args.netlist) as netlist:
         for line in netlist:
             if '\\cgn_' in line:
                 line = ESCAPED_RE.sub(rename, line)
+
+            # Module boundaries
             if name is None:
                 match = MODULE_RE.match(line)
                 if match:
                     name = match.group(1)
                     lines = []
-            if name is not None:
-                lines.append(line)
-                if line.startswith('endmodule'):
-                    (args.output / f'{name}.v').write_text(''.join(lines))
-                    modules.append(name)
-                    name = None
+                else:
+                    continue
+
+            # Combinational cells
+            if instance is not None:
+                if line.strip() == ');':
+                    lines += cell_assignments(cells, instance[0], instance[1], instance[2])
+                    num_assigned += 1
+                    instance = None
+                else:
+                    instance[2].append(line)
+                continue
+            match = INSTANCE_RE.match(line)
+            if match and match.group(1) in cells:
+                instance = (match.group(1), match.group(2), [])
+                continue
+
+            lines.append(line)
+            if line.startswith('endmodule'):
+                (args.output / f'{name}.v').write_text(''.join(lines))
+                modules.append(name)
+                name = None
+
     if name is not None:
         sys.exit(f'{args.netlist}: module {name} has no end')
     if len(set(modules)) != len(modules):
         sys.exit(f'{args.netlist}: a module is defined twice')
     if not modules:
         sys.exit(f'{args.netlist}: no modules')
-    print(f'{len(modules)} modules written to {args.output}, {len(renamed)} renamed')
+    print(f'{len(modules)} modules written to {args.output}, {len(renamed)} renamed, '
+          f'{num_assigned} cells written as assignments')
 
 
 if __name__ == '__main__':
