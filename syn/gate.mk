@@ -28,7 +28,7 @@ GATE_ULIMIT    := ulimit -v $(GATE_MEM_LIMIT) &&
 
 # Wall-clock limit (s) on each build and run
 GATE_TIMEOUT   ?= 5400
-GATE_LIMITS    := $(GATE_ULIMIT) timeout $(GATE_TIMEOUT)
+GATE_STOP      := timeout $(GATE_TIMEOUT)
 
 # -----------------------------------------------------------------------------
 # Netlist from the flow's synthesis, place-and-route configuration
@@ -56,7 +56,8 @@ gate-netlist:
 # the PDK model in Icarus
 gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
 	@mkdir -p $(GATE_DIR)/cells
-	@$(PYTHON) dv/gate/cgn_gate_cells.py $(GATE_LIBERTY) -o $(GATE_CELLS) --check $(GATE_DIR)/cells/tb_gate_cells.sv
+	@$(PYTHON) dv/gate/cgn_gate_cells.py $(GATE_LIBERTY) -o $(GATE_CELLS).new --check $(GATE_DIR)/cells/tb_gate_cells.sv
+	@cmp -s $(GATE_CELLS).new $(GATE_CELLS) || mv $(GATE_CELLS).new $(GATE_CELLS)
 	@iverilog -g2012 -s tb_gate_cells -o $(GATE_DIR)/cells/tb_gate_cells.vvp $(GATE_DIR)/cells/tb_gate_cells.sv \
 	  $(GATE_COMB) > $(GATE_DIR)/cells/build.log 2>&1 || { tail -20 $(GATE_DIR)/cells/build.log; exit 1; }
 	@vvp -n $(GATE_DIR)/cells/tb_gate_cells.vvp > $(GATE_DIR)/cells/check.log 2>&1 \
@@ -68,49 +69,57 @@ gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
 # smoke test in Verilator
 # -----------------------------------------------------------------------------
 # Each unit of the netlist is verilated and compiled on its own into a library
-# (--lib-create), one at a time, and the testbench links the libraries. Every
-# Verilator run finds its modules one file each in the split folder, so none
-# of them parses the whole netlist, and the combinational cells come as
-# assignments. Verilator's own --hierarchical mode cannot be used, because it
-# passes the testbench and its delays to every block.
-GATE_UNITS  := cgn_regs cgn_mtab cgn_cmd cgn_dma cgn_sig cgn_spad cgn_seq cgn_mxu cgn_vpu cgn_beam cgn_trace
-GATE_VFLAGS := -O1 -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
-               -Wno-SPECIFYIGN --x-assign unique --x-initial unique --output-split 20000 \
-               --output-split-cfuncs 500 +define+CGN_ASAP7_MACROS -CFLAGS -O1
-GATE_VCELLS := $(GATE_CELLS) dv/gate/cgn_gate_flops.v $(GATE_MACROS) -y $(GATE_SPLIT) +libext+.v
-GATE_SMOKE  := $(GATE_DIR)/smoke
+# (--lib-create), and the testbench links the libraries. Every Verilator run
+# finds its modules one file each in the split folder, so none of them parses
+# the whole netlist, and the combinational cells come as assignments.
+# Verilator's own --hierarchical mode cannot be used, because it passes the
+# testbench and its delays to every block. GATE_BLOCK_JOBS units are built at
+# a time.
+GATE_UNITS      := cgn_regs cgn_mtab cgn_cmd cgn_dma cgn_sig cgn_spad cgn_seq cgn_mxu cgn_vpu cgn_beam cgn_trace
+GATE_BLOCK_JOBS ?= 1
+GATE_VFLAGS     := -O1 -j $(JOBS) --build-jobs $(JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+                   -Wno-SPECIFYIGN --x-assign unique --x-initial unique --output-split 20000 \
+                   --output-split-cfuncs 500 +define+CGN_ASAP7_MACROS -CFLAGS -O1
+GATE_VCELLS     := $(GATE_CELLS) dv/gate/cgn_gate_flops.v $(GATE_MACROS) -y $(GATE_SPLIT) +libext+.v
+GATE_SMOKE      := $(GATE_DIR)/smoke
+GATE_BLOCKS      = $(basename $(notdir $(wildcard $(addprefix $(GATE_SPLIT)/,$(addsuffix __*.v,$(GATE_UNITS))))))
 
 $(GATE_SPLIT)/cgn_top_pnr.v: $(GATE_NETLIST) $(GATE_CELLS) dv/gate/cgn_gate_split.py
 	@$(PYTHON) dv/gate/cgn_gate_split.py $(GATE_NETLIST) -o $(GATE_SPLIT) --cells $(GATE_CELLS)
 
-gate-smoke: gate-netlist gate-cells dv/gate/cgn_gate_flops.v dv/gate/tb_gate_top.sv
-	@$(MAKE) --no-print-directory BUILD=$(BUILD) $(GATE_SPLIT)/cgn_top_pnr.v
-	@mkdir -p $(GATE_SMOKE) && rm -f $(GATE_SMOKE)/blocks.f
-	@set -e; blocks=$$(cd $(GATE_SPLIT) && ls $(addsuffix __*.v,$(GATE_UNITS)) | sed 's/\.v$$//'); \
-	[ -n "$$blocks" ] || { echo "no unit modules in $(GATE_SPLIT)"; exit 1; }; \
-	for block in $$blocks; do \
-	  echo "== verilator $$block"; \
-	  ( $(GATE_LIMITS) $(GATE_TIME) -o $(GATE_SMOKE)/$$block.time $(VERILATOR) --cc --build $(GATE_VFLAGS) \
-	    $(GATE_VCELLS) $(GATE_SPLIT)/$$block.v --top-module $$block --lib-create $$block \
-	    -Mdir $(GATE_SMOKE)/$$block ) > $(GATE_SMOKE)/$$block.log 2>&1 \
-	    || { tail -30 $(GATE_SMOKE)/$$block.log; exit 1; }; \
-	  echo "build: $$(cat $(GATE_SMOKE)/$$block.time)"; \
-	  echo "$(GATE_SMOKE)/$$block/$$block.sv $(GATE_SMOKE)/$$block/lib$$block.a" >> $(GATE_SMOKE)/blocks.f; \
-	done
+$(GATE_SMOKE)/%.built: $(GATE_SPLIT)/cgn_top_pnr.v dv/gate/cgn_gate_flops.v $(GATE_MACROS)
+	@mkdir -p $(GATE_SMOKE)
+	@echo "== verilator $*"
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_SMOKE)/$*.time $(GATE_STOP) $(VERILATOR) --cc --build $(GATE_VFLAGS) \
+	  $(GATE_VCELLS) $(GATE_SPLIT)/$*.v --top-module $* --lib-create $* -Mdir $(GATE_SMOKE)/$* \
+	  > $(GATE_SMOKE)/$*.log 2>&1 || { tail -30 $(GATE_SMOKE)/$*.log; exit 1; }
+	@echo "$*: $$(cat $(GATE_SMOKE)/$*.time)"
+	@touch $@
+
+gate-blocks: $(addprefix $(GATE_SMOKE)/,$(addsuffix .built,$(GATE_BLOCKS)))
+	@[ -n "$(GATE_BLOCKS)" ] || { echo "no unit modules in $(GATE_SPLIT)"; exit 1; }
+
+gate-smoke-run:
 	@echo "== verilator tb_gate_top"
-	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_SMOKE)/build_time.txt $(VERILATOR) --binary --timing $(GATE_VFLAGS) \
-	  -Idv/model -Idv/tb $(GATE_PKGS) dv/tb/cgn_tb_if.sv dv/tb/cgn_tb_pkg.sv $(GATE_VCELLS) \
-	  -f $(GATE_SMOKE)/blocks.f dv/gate/tb_gate_top.sv $(wildcard dv/model/cgn_*.cpp) \
-	  --top-module tb_gate_top -Mdir $(GATE_SMOKE)/top \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_SMOKE)/build_time.txt $(GATE_STOP) $(VERILATOR) --binary --timing \
+	  $(GATE_VFLAGS) -Idv/model -Idv/tb $(GATE_PKGS) dv/tb/cgn_tb_if.sv dv/tb/cgn_tb_pkg.sv $(GATE_VCELLS) \
+	  $(foreach block,$(GATE_BLOCKS),$(GATE_SMOKE)/$(block)/$(block).sv $(GATE_SMOKE)/$(block)/lib$(block).a) \
+	  dv/gate/tb_gate_top.sv $(wildcard dv/model/cgn_*.cpp) --top-module tb_gate_top -Mdir $(GATE_SMOKE)/top \
 	  > $(GATE_SMOKE)/build.log 2>&1 || { tail -30 $(GATE_SMOKE)/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_SMOKE)/build_time.txt)"
-	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_SMOKE)/run_time.txt $(GATE_SMOKE)/top/Vtb_gate_top $(VRUN) \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_SMOKE)/run_time.txt $(GATE_STOP) $(GATE_SMOKE)/top/Vtb_gate_top $(VRUN) \
 	  +verilator+seed+$(SEED) +seed=$(SEED) +test=smoke > $(GATE_SMOKE)/smoke.log 2>&1 \
 	  || { tail -20 $(GATE_SMOKE)/smoke.log; exit 1; }
 	@echo "run: $$(cat $(GATE_SMOKE)/run_time.txt)"
 	@grep -E "^[0-9]+ passed, 0 failed" $(GATE_SMOKE)/smoke.log | grep -qv "^0 passed" \
 	  || { tail -20 $(GATE_SMOKE)/smoke.log; exit 1; }
 	@echo "gate smoke: $$(grep -E "passed, [0-9]+ failed" $(GATE_SMOKE)/smoke.log | tail -1)"
+
+# The block list is read from the split folder, so each step is a make of its own
+gate-smoke: gate-netlist gate-cells dv/gate/tb_gate_top.sv
+	@$(MAKE) --no-print-directory $(GATE_SPLIT)/cgn_top_pnr.v
+	@$(MAKE) --no-print-directory -j $(GATE_BLOCK_JOBS) gate-blocks
+	@$(MAKE) --no-print-directory gate-smoke-run
 
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus
@@ -124,16 +133,16 @@ GATE_XCHECK_COMB ?= $(GATE_CELLS)
 gate-xcheck: gate-netlist gate-cells $(GATE_SEQ) dv/gate/tb_gate_xcheck.sv
 	@mkdir -p $(GATE_DIR)/xcheck
 	@echo "== iverilog tb_gate_xcheck"
-	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt iverilog -g2012 -DCGN_ASAP7_MACROS \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt $(GATE_STOP) iverilog -g2012 -DCGN_ASAP7_MACROS \
 	  -s tb_gate_xcheck -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv $(GATE_XCHECK_COMB) \
 	  $(GATE_SEQ) $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_xcheck.sv \
 	  > $(GATE_DIR)/xcheck/build.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/xcheck/build_time.txt)"
-	@$(GATE_LIMITS) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt $(GATE_STOP) vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
 	  > $(GATE_DIR)/xcheck/xcheck.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
 	@echo "run: $$(cat $(GATE_DIR)/xcheck/run_time.txt)"
 	@grep -qx PASS $(GATE_DIR)/xcheck/xcheck.log || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
 	@echo "gate xcheck: $$(grep -E "checks, [0-9]+ unknown" $(GATE_DIR)/xcheck/xcheck.log)"
 
-.PHONY: gate-netlist gate-cells gate-smoke gate-xcheck
+.PHONY: gate-netlist gate-cells gate-blocks gate-smoke-run gate-smoke gate-xcheck
 .NOTPARALLEL: synth gate-smoke gate-xcheck
