@@ -124,22 +124,22 @@ gate-smoke: gate-netlist gate-cells dv/gate/tb_gate_top.sv
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus
 # -----------------------------------------------------------------------------
-# The combinational cells are the Liberty models, which gate-cells has shown to
-# treat X exactly as the PDK models do, and the flip-flops are the PDK models
-# with their UDP tables. GATE_XCHECK_COMB='$(GATE_COMB)' takes the PDK
-# combinational models instead.
-GATE_XCHECK_COMB ?= $(GATE_CELLS)
-
+# The netlist is read from the split folder, with its combinational cells as
+# assignments of the Liberty functions, which gate-cells has shown to treat X
+# exactly as the PDK models do. The flip-flops are the PDK models with their
+# UDP tables.
 gate-xcheck: gate-netlist gate-cells $(GATE_SEQ) dv/gate/tb_gate_xcheck.sv
+	@$(MAKE) --no-print-directory $(GATE_SPLIT)/cgn_top_pnr.v
 	@mkdir -p $(GATE_DIR)/xcheck
 	@echo "== iverilog tb_gate_xcheck"
-	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt $(GATE_STOP) iverilog -g2012 -DCGN_ASAP7_MACROS \
-	  -s tb_gate_xcheck -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv $(GATE_XCHECK_COMB) \
-	  $(GATE_SEQ) $(GATE_MACROS) $(GATE_NETLIST) dv/gate/tb_gate_xcheck.sv \
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt $(GATE_STOP) iverilog -g2012 \
+	  -DCGN_ASAP7_MACROS -s tb_gate_xcheck -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv \
+	  $(GATE_SEQ) $(GATE_MACROS) -y $(GATE_SPLIT) -Y .v dv/gate/tb_gate_xcheck.sv \
 	  > $(GATE_DIR)/xcheck/build.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/xcheck/build_time.txt)"
-	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt $(GATE_STOP) vvp -n $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp \
-	  > $(GATE_DIR)/xcheck/xcheck.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
+	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt $(GATE_STOP) vvp -n \
+	  $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp > $(GATE_DIR)/xcheck/xcheck.log 2>&1 \
+	  || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
 	@echo "run: $$(cat $(GATE_DIR)/xcheck/run_time.txt)"
 	@grep -qx PASS $(GATE_DIR)/xcheck/xcheck.log || { tail -30 $(GATE_DIR)/xcheck/xcheck.log; exit 1; }
 	@echo "gate xcheck: $$(grep -E "checks, [0-9]+ unknown" $(GATE_DIR)/xcheck/xcheck.log)"

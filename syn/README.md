@@ -81,22 +81,43 @@ cgn_seq, cgn_trace, cgn_beam and cgn_vpu are still being changed and were not sy
 
 ## 7 Gate-level runs
 
-The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration). The netlist measured below was made with the flow's memory limit (`SYNTH_MEMORY_MAX_BITS`) raised to 8,192 bits, because the survivor array of cgn_beam_search was then read as a 4,960-bit memory. The survivors are now separate registers, so the target keeps the flow's limit of 4,096 bits, and it has not been run since. Both targets fail when a tool, the netlist, a cell model or a testbench file is missing, and both run under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) to protect the shared machine.
+The gate-level runs take the netlist of cgn_top_pnr from the flow's own synthesis (`make gate-netlist`, place-and-route configuration), made with three changes that serve simulation and leave the logic as it is.
 
-`make gate-smoke` builds tb_gate_top in Verilator. It is tb_top with the netlist in place of the RTL and without the internal monitors, which have no hierarchy to probe, so the scoreboard checks the results in memory as usual. The combinational cells come from the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell. The flip-flops come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models, and the macros come from rtl/lib/cgn_asap7_macros.sv. The test passes when the testbench reports no failure and at least one pass.
+1. Every unit, and every block that a unit repeats, keeps its own module. gate_hier.tcl, run in the flow's canonicalize step (`SYNTH_CANONICALIZE_TCL`), sets `keep_hierarchy` on the modules listed below, whose names the slang front end forms from the module and instance path (`cgn_vpu_lane$cgn_top_pnr.u_top.u_vpu.g_lane[0].u_lane`). Everything else is flattened into them as usual.
+2. ABC maps each module with gate_abc.script (`strash`, `&nf`), which gate_synth.tcl puts in place of the flow's timing-driven script and leaves every other step of synth.tcl unchanged. The timing-driven script spent about 10 minutes on one decoder queue (54,000 cells) and the area script 4 minutes, against 5 seconds for this one.
+3. The flow's limit of 4,096 bits for arrays of flops is kept.
 
-`make gate-xcheck` builds tb_gate_xcheck in Icarus Verilog with every PDK model unchanged, UDP flip-flops included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
+The kept modules are given in the table below.
 
-The cost was measured on the shared machine with NUM_CORES=2, next to a layout run and other builds. The table below gives the figures.
+| Unit | Kept modules |
+|---|---|
+| cgn_regs, cgn_mtab, cgn_cmd, cgn_dma, cgn_sig, cgn_spad, cgn_seq | The unit |
+| cgn_mxu | The unit, cgn_mxu_row (16) |
+| cgn_vpu | The unit, cgn_vpu_lane (32), cgn_vpu_dw_lane (16) |
+| cgn_beam | The unit, cgn_beam_softmax, cgn_beam_search, cgn_beam_queue (two lanes each) |
+| cgn_trace | The unit (two lanes) |
 
-| Step | Result | Time | Peak memory |
-|---|---|---|---|
-| `make gate-netlist` | 1,389,427 cells, 215 MB netlist | 92.7 min (ABC 70 min) | 5.1 GB |
-| `make gate-xcheck`, iverilog | 1.26 GB vvp image | 183 s | 14.4 GB |
-| `make gate-xcheck`, vvp | 845 checks, 0 unknown, PASS | 82 s | 5.2 GB |
-| `make gate-smoke`, Verilator | Stopped in the front end, no C++ written | 498 s | 13.2 GB |
+The netlist is therefore not the one that layout uses. It checks the front end, coarse and fine synthesis, flop and macro mapping and a logic-preserving ABC mapping.
 
-Synthesis passes the front end and coarse synthesis in about 20 minutes and then hands ABC a single flattened module of 1,343,118 logic nodes. A first gate-xcheck run under a 10 GB cap ran out of memory in iverilog, so the default cap is 18 GB. The Verilator build of gate-smoke held 13.2 GB for most of its run and had written no C++ after 8 minutes, when it was stopped at the end of the session, so the smoke test has not been run on the netlist. Its C++ compile would come on top of that.
+### 7.1 Cell models
+
+`make gate-cells` writes one module per combinational cell from the `function` of each output pin in the four Liberty files that the flow maps to (AO, OA, INVBUF and SIMPLE, RVT, slow corner), with cgn_gate_cells.py, into $(BUILD)/gate/cells. It then drives every combination of 0, 1 and X on the inputs of all 169 cells (192,569 patterns) into these models and into the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell, in Icarus Verilog, and fails on any difference, X included. The flip-flops used in Verilator come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models.
+
+### 7.2 Smoke test
+
+`make gate-smoke` runs the `smoke` top-level test on the netlist in Verilator. tb_gate_top is tb_top with the netlist in place of the RTL and without the internal monitors, which have no hierarchy to probe, so the scoreboard checks the results in memory as usual. The test passes when the testbench reports no failure and at least one pass.
+
+cgn_gate_split.py writes the netlist into $(BUILD)/gate/split as one file per module, renames the path-named modules to plain identifiers (`cgn_vpu_lane__u_vpu__g_lane_0__u_lane`), and writes every combinational cell as one continuous assignment per output, the Liberty function of cgn_gate_cells.v with the pins replaced by their nets. Verilator inlines cell instances in a time that grows faster than their number (7.7 s for the 46,000 cells of cgn_sig, against 1.2 s with assignments). Each unit is then verilated and compiled into a library of its own (`--lib-create`), finding its modules in the split folder (`-y`), and the testbench links the 13 libraries. Verilator's `--hierarchical` mode cannot be used, because it passes the testbench and its delays to every block, which `--lib-create` rejects. `GATE_BLOCK_JOBS` sets how many units are built at a time (default 1).
+
+### 7.3 Reset from X
+
+`make gate-xcheck` builds tb_gate_xcheck in Icarus Verilog on the split netlist of section 7.2, whose cell assignments treat X exactly as the PDK models do (section 7.1), with the PDK flip-flop models unchanged, UDP tables included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
+
+### 7.4 Limits and results
+
+Every step runs under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) and a wall-clock limit (`GATE_TIMEOUT`, 5,400 s by default). The targets fail when a tool, the netlist, a cell model, a Liberty file or a testbench file is missing, when a tool crashes or runs out of time, and when the testbench reports a failure or no pass.
+
+RESULTS_PLACEHOLDER
 
 ## 8 Macro models
 
