@@ -117,7 +117,38 @@ cgn_gate_split.py writes the netlist into $(BUILD)/gate/split as one file per mo
 
 Every step runs under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) and a wall-clock limit (`GATE_TIMEOUT`, 5,400 s by default). The targets fail when a tool, the netlist, a cell model, a Liberty file or a testbench file is missing, when a tool crashes or runs out of time, and when the testbench reports a failure or no pass.
 
-RESULTS_PLACEHOLDER
+The runs below were made from commit 52b768e, whose RTL is that of main at 3113340 (the later commits change constraints, documents and one comment), on the shared machine next to a layout run and other builds, with NUM_CORES=2 and JOBS=2. Peak memory is that of the largest single process of a step. The table below gives the figures of each step.
+
+| Step | Result | Time | Peak memory |
+|---|---|---|---|
+| `make gate-netlist` | 1,512,074 cells in 84 modules, 210 MB netlist | 1,024 s | 4.1 GB |
+| `make gate-cells` | 169 cells, 192,569 patterns, 0 mismatches | 8 s | not measured |
+| Netlist split | 1,369,542 cells written as assignments | 14 s | not measured |
+| Unit libraries, Verilator | 13 libraries | 2,900 s added up | 3.3 GB |
+| tb_gate_top, Verilator | Testbench linked with the libraries | 37 s | 0.4 GB |
+| `smoke` test | 35 passed, 0 failed, 11,897 cycles | 102 s | 0.1 GB |
+| `make gate-xcheck`, iverilog | XCHECK_BUILD | XCHECK_BUILD_TIME | XCHECK_BUILD_MEM |
+| `make gate-xcheck`, vvp | XCHECK_RUN | XCHECK_RUN_TIME | XCHECK_RUN_MEM |
+
+ABC took about 3 minutes of the synthesis time, and coarse and fine synthesis most of the rest. The unit libraries were built two at a time for part of the run, with the times and peaks in the table below. cgn_mxu was verilated in an earlier run that was stopped during its C++ compile, so its line gives the compile alone.
+
+| Unit | Cells | Time | Peak memory |
+|---|---:|---:|---:|
+| cgn_regs | 5,179 | 26 s | 0.32 GB |
+| cgn_mtab | 17,436 | 45 s | 0.35 GB |
+| cgn_cmd | 26,754 | 39 s | 0.32 GB |
+| cgn_dma | 59,262 | 83 s | 0.50 GB |
+| cgn_sig | 46,188 | 65 s | 0.41 GB |
+| cgn_spad | 52,219 | 71 s | 0.42 GB |
+| cgn_seq | 32,581 | 66 s | 0.36 GB |
+| cgn_mxu | about 244,000 | 110 s | 1.6 GB |
+| cgn_vpu | about 421,000 | 1,440 s | 3.3 GB |
+| cgn_beam, lane 0 | about 268,000 | 369 s | 2.4 GB |
+| cgn_beam, lane 1 | about 268,000 | 505 s | 2.4 GB |
+| cgn_trace, lane 0 | 35,488 | 43 s | 0.37 GB |
+| cgn_trace, lane 1 | 35,487 | 39 s | 0.37 GB |
+
+cgn_vpu spent 807 s in Verilator's conversion and 571 s in the C++ compile of its two grouped source files, each of which took about 1.7 GB in the compiler.
 
 ## 8 Macro models
 
