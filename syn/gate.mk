@@ -40,7 +40,7 @@ gate-netlist:
 	@mkdir -p $(GATE_RUN)
 	@[ ! $(GATE_CANON) -ot $(GATE_HIER_TCL) ] || rm -f $(GATE_CANON)
 	@echo "== synth cgn_top_pnr (place-and-route configuration, unit hierarchy)"
-	@$(GATE_TIME) -o $(GATE_RUN)/synth_time.txt $(ORFS) UNIT=cgn_top_pnr WORK_HOME=$(GATE_RUN) \
+	@$(GATE_TIME) -o $(GATE_RUN)/synth_time.txt $(GATE_STOP) $(ORFS) UNIT=cgn_top_pnr WORK_HOME=$(GATE_RUN) \
 	  SYNTH_CANONICALIZE_TCL=$(GATE_HIER_TCL) \
 	  SYNTH_SCRIPT=$(abspath syn/gate_synth.tcl) GATE_ABC_SCRIPT=$(abspath syn/gate_abc.script) $(GATE_NETLIST) > $(GATE_RUN)/flow.log 2>&1 \
 	  || { tail -30 $(GATE_RUN)/flow.log; exit 1; }
