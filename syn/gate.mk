@@ -16,7 +16,9 @@ GATE_LIB_DIR  := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_LIBERTY  := $(addprefix $(GATE_LIB_DIR)/asap7sc7p5t_,AO_RVT_SS_nldm_211120.lib.gz \
                    INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz)
 GATE_CELLS    := $(GATE_DIR)/cells/cgn_gate_cells.v
+GATE_UDPS     := $(GATE_DIR)/cells/cgn_gate_udps.v
 GATE_SPLIT    := $(GATE_DIR)/split
+GATE_XSPLIT   := $(GATE_DIR)/xsplit
 GATE_PKGS     := rtl/pkg/cgn_axi_pkg.sv rtl/pkg/cgn_pkg.sv
 GATE_MACROS   := rtl/lib/cgn_asap7_macros.sv
 GATE_TIME     := /usr/bin/time -f "%e s, peak %M KB"
@@ -52,12 +54,14 @@ gate-netlist:
 # -----------------------------------------------------------------------------
 # Combinational cells from the Liberty functions
 # -----------------------------------------------------------------------------
-# Every pattern of 0, 1 and X on the inputs of every cell is compared against
-# the PDK model in Icarus
+# Assignments for Verilator and primitives for Icarus. Every pattern of 0, 1
+# and X on the inputs of every cell is compared against the PDK model in Icarus.
 gate-cells: $(GATE_LIBERTY) $(GATE_COMB) dv/gate/cgn_gate_cells.py
 	@mkdir -p $(GATE_DIR)/cells
-	@$(PYTHON) dv/gate/cgn_gate_cells.py $(GATE_LIBERTY) -o $(GATE_CELLS).new --check $(GATE_DIR)/cells/tb_gate_cells.sv
+	@$(PYTHON) dv/gate/cgn_gate_cells.py $(GATE_LIBERTY) -o $(GATE_CELLS).new --udp $(GATE_UDPS).new \
+	  --check $(GATE_DIR)/cells/tb_gate_cells.sv
 	@cmp -s $(GATE_CELLS).new $(GATE_CELLS) || mv $(GATE_CELLS).new $(GATE_CELLS)
+	@cmp -s $(GATE_UDPS).new $(GATE_UDPS) || mv $(GATE_UDPS).new $(GATE_UDPS)
 	@iverilog -g2012 -s tb_gate_cells -o $(GATE_DIR)/cells/tb_gate_cells.vvp $(GATE_DIR)/cells/tb_gate_cells.sv \
 	  $(GATE_COMB) > $(GATE_DIR)/cells/build.log 2>&1 || { tail -20 $(GATE_DIR)/cells/build.log; exit 1; }
 	@vvp -n $(GATE_DIR)/cells/tb_gate_cells.vvp > $(GATE_DIR)/cells/check.log 2>&1 \
@@ -124,17 +128,21 @@ gate-smoke: gate-netlist gate-cells dv/gate/tb_gate_top.sv
 # -----------------------------------------------------------------------------
 # Reset from X in Icarus
 # -----------------------------------------------------------------------------
-# The netlist is read from the split folder, with its combinational cells as
-# assignments of the Liberty functions, which gate-cells has shown to treat X
-# exactly as the PDK models do. The flip-flops are the PDK models with their
-# UDP tables.
+# The netlist is split again with its combinational cells as primitives of the
+# Liberty functions, which gate-cells has shown to treat X exactly as the PDK
+# models do. Written as assignments, the netlist took iverilog past 7 GB. The
+# flip-flops are the PDK models with their UDP tables.
+$(GATE_XSPLIT)/cgn_top_pnr.v: $(GATE_NETLIST) $(GATE_CELLS) $(GATE_UDPS) dv/gate/cgn_gate_split.py
+	@$(PYTHON) dv/gate/cgn_gate_split.py $(GATE_NETLIST) -o $(GATE_XSPLIT) --cells $(GATE_CELLS) \
+	  --primitives $(GATE_UDPS)
+
 gate-xcheck: gate-netlist gate-cells $(GATE_SEQ) dv/gate/tb_gate_xcheck.sv
-	@$(MAKE) --no-print-directory $(GATE_SPLIT)/cgn_top_pnr.v
+	@$(MAKE) --no-print-directory $(GATE_XSPLIT)/cgn_top_pnr.v
 	@mkdir -p $(GATE_DIR)/xcheck
 	@echo "== iverilog tb_gate_xcheck"
 	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/build_time.txt $(GATE_STOP) iverilog -g2012 \
 	  -DCGN_ASAP7_MACROS -s tb_gate_xcheck -o $(GATE_DIR)/xcheck/tb_gate_xcheck.vvp rtl/pkg/cgn_axi_pkg.sv \
-	  $(GATE_SEQ) $(GATE_MACROS) -y $(GATE_SPLIT) -Y .v dv/gate/tb_gate_xcheck.sv \
+	  $(GATE_SEQ) $(GATE_UDPS) $(GATE_MACROS) -y $(GATE_XSPLIT) -Y .v dv/gate/tb_gate_xcheck.sv \
 	  > $(GATE_DIR)/xcheck/build.log 2>&1 || { tail -30 $(GATE_DIR)/xcheck/build.log; exit 1; }
 	@echo "build: $$(cat $(GATE_DIR)/xcheck/build_time.txt)"
 	@$(GATE_ULIMIT) $(GATE_TIME) -o $(GATE_DIR)/xcheck/run_time.txt $(GATE_STOP) vvp -n \

@@ -6,14 +6,20 @@
 """Write one continuous assignment per output pin for every combinational cell
 of the given Liberty files, for Verilator gate-level builds.
 
+With --udp, also write one user-defined primitive per output pin (cell__pin)
+whose table holds the function's value for every pattern of 0, 1 and X, for
+Icarus runs, where a primitive costs far less memory than the operators of an
+assignment.
+
 With --check, also write an Icarus testbench that drives every pattern of 0, 1
-and X on the inputs of each cell into both the written model (renamed with a
-prefix) and the PDK model of the same name, and fails on any difference, X
-included.
+and X on the inputs of each cell into the written models (renamed with a
+prefix), the primitives and the PDK model of the same name, and fails on any
+difference, X included.
 """
 
 import argparse
 import gzip
+import itertools
 import pathlib
 import re
 import sys
@@ -108,6 +114,65 @@ def to_verilog(cell, pin, function):
     return re.sub(r'\b([01])\b', r"1'b\1", expression)
 
 
+class Logic:
+    """Verilog value 0, 1 or X, under the bitwise operators"""
+
+    def __init__(self, value):
+        self.value = value
+
+    def __and__(self, other):
+        if self.value == '0' or other.value == '0':
+            return Logic('0')
+        return Logic('1' if self.value == other.value == '1' else 'x')
+
+    def __or__(self, other):
+        if self.value == '1' or other.value == '1':
+            return Logic('1')
+        return Logic('0' if self.value == other.value == '0' else 'x')
+
+    def __xor__(self, other):
+        if 'x' in (self.value, other.value):
+            return Logic('x')
+        return Logic('1' if self.value != other.value else '0')
+
+    def __invert__(self):
+        return Logic({'0': '1', '1': '0'}.get(self.value, 'x'))
+
+
+def evaluator(expression):
+    # Python gives ~, &, ^ and | the same precedence order as Verilog
+    text = expression.replace("1'b0", "Logic('0')").replace("1'b1", "Logic('1')")
+    code = compile(text, expression, 'eval')
+
+    def evaluate(values):
+        names = {name: Logic(value) for name, value in values.items()}
+        names['Logic'] = Logic
+        return eval(code, {'__builtins__': {}}, names).value
+    return evaluate
+
+
+def primitive_name(cell, pin):
+    return f'{cell.name}__{pin}'
+
+
+def cell_primitives(cell):
+    if not cell.inputs:
+        return ''
+    lines = []
+    for pin in cell.outputs:
+        evaluate = evaluator(to_verilog(cell, pin, cell.functions[pin]))
+        lines.append(f'primitive {primitive_name(cell, pin)} ({pin}, {", ".join(cell.inputs)});')
+        lines.append(f'  output {pin};')
+        lines.append(f'  input {", ".join(cell.inputs)};')
+        lines.append('  table')
+        for pattern in itertools.product('01x', repeat=len(cell.inputs)):
+            value = evaluate(dict(zip(cell.inputs, pattern)))
+            lines.append(f'    {" ".join(pattern)} : {value};')
+        lines.append('  endtable')
+        lines.append('endprimitive\n')
+    return '\n'.join(lines)
+
+
 def cell_module(cell, prefix):
     ports = [f'    output {name}' for name in cell.outputs]
     ports += [f'    input  {name}' for name in cell.inputs]
@@ -135,19 +200,25 @@ def combinational(cells):
 # -----------------------------------------------------------------------------
 # Comparison testbench
 # -----------------------------------------------------------------------------
-def check_bench(cells, prefix):
+def check_bench(cells, prefix, primitives):
     lines = ['`timescale 1ns / 10ps\n', 'module tb_gate_cells;\n', '  int unsigned num_errors;\n']
     for index, cell in enumerate(cells):
         if len(cell.inputs) > MAX_CHECK_INPUTS:
             sys.exit(f'{cell.name}: too many inputs to sweep')
         width = max(len(cell.inputs), 1)
         lines.append(f'  logic [{width - 1}:0] in_{index};')
-        for side in ('pdk', 'lite'):
+        for side in ('pdk', 'lite', 'udp'):
             lines.append(f'  wire [{len(cell.outputs) - 1}:0] {side}_{index};')
         for side, module in (('pdk', cell.name), ('lite', prefix + cell.name)):
             connections = [f'.{name}({side}_{index}[{bit}])' for bit, name in enumerate(cell.outputs)]
             connections += [f'.{name}(in_{index}[{bit}])' for bit, name in enumerate(cell.inputs)]
             lines.append(f'  {module} u_{side}_{index} ({", ".join(connections)});')
+        inputs = [f'in_{index}[{bit}]' for bit in range(len(cell.inputs))]
+        for bit, pin in enumerate(cell.outputs):
+            if primitives and cell.inputs:
+                lines.append(f'  {primitive_name(cell, pin)} ({", ".join([f"udp_{index}[{bit}]"] + inputs)});')
+            else:
+                lines.append(f'  assign udp_{index}[{bit}] = lite_{index}[{bit}];')
         lines.append('')
 
     lines.append('  initial begin')
@@ -161,10 +232,10 @@ def check_bench(cells, prefix):
         lines.append('        rest /= 3;')
         lines.append('      end')
         lines.append('      #1;')
-        lines.append(f'      if (pdk_{index} !== lite_{index}) begin')
+        lines.append(f'      if (pdk_{index} !== lite_{index} || pdk_{index} !== udp_{index}) begin')
         lines.append('        num_errors++;')
-        lines.append(f'        $display("ERROR {cell.name} inputs %b: PDK %b, model %b", '
-                     f'in_{index}, pdk_{index}, lite_{index});')
+        lines.append(f'        $display("ERROR {cell.name} inputs %b: PDK %b, model %b, primitive %b", '
+                     f'in_{index}, pdk_{index}, lite_{index}, udp_{index});')
         lines.append('      end')
         lines.append('    end')
     total = sum(3 ** len(cell.inputs) for cell in cells)
@@ -186,6 +257,7 @@ def main():
     parser.add_argument('-o', '--output', type=pathlib.Path, required=True)
     parser.add_argument('--check', type=pathlib.Path, help='comparison testbench to write')
     parser.add_argument('--check-prefix', default='lite_')
+    parser.add_argument('--udp', type=pathlib.Path, help='user-defined primitives to write')
     args = parser.parse_args()
 
     cells = []
@@ -202,10 +274,15 @@ def main():
     body = '\n'.join(cell_module(cell, '') for cell in cells)
     args.output.write_text('\n'.join(header) + '\n\n`timescale 1ns / 10ps\n\n' + body)
 
+    primitives = ''
+    if args.udp:
+        primitives = '\n'.join(cell_primitives(cell) for cell in cells if cell.inputs)
+        args.udp.write_text('\n'.join(header) + '\n\n`timescale 1ns / 10ps\n\n' + primitives)
+
     if args.check:
         lite = '\n'.join(cell_module(cell, args.check_prefix) for cell in cells)
         args.check.write_text('\n'.join(header) + '\n\n`timescale 1ns / 10ps\n\n' + lite + '\n'
-                              + check_bench(cells, args.check_prefix))
+                              + primitives + '\n' + check_bench(cells, args.check_prefix, bool(primitives)))
     print(f'{len(cells)} cells written to {args.output}')
 
 

@@ -16,6 +16,11 @@ by cgn_gate_cells.py) is replaced by one continuous assignment per connected
 output, the cell function with its pins replaced by their nets. Verilator
 inlines cell instances in a time that grows with the square of their number
 in a module, and assignments avoid that step.
+
+With --primitives as well, an output whose cell and pin name a user-defined
+primitive of that file (cell__pin, as written by cgn_gate_cells.py --udp) is
+written as an instance of the primitive instead, which takes Icarus far less
+memory than the operators of an assignment.
 """
 
 import argparse
@@ -30,6 +35,7 @@ PIN_RE = re.compile(r'^\s*\.(\w+)\((.*)\),?$')
 CELL_MODULE_RE = re.compile(r'^module\s+(\w+)\s*\(')
 CELL_PORT_RE = re.compile(r'^\s+(input|output)\s+(\w+)')
 CELL_ASSIGN_RE = re.compile(r'^\s+assign\s+(\w+)\s*=\s*(.*);$')
+PRIMITIVE_RE = re.compile(r'^primitive\s+(\w+)\s*\(([^)]*)\);')
 PATH_PREFIX = 'cgn_top_pnr.u_top.'
 
 
@@ -60,6 +66,17 @@ def read_cells(path):
     return cells
 
 
+def read_primitives(path):
+    primitives = {}
+    for line in path.read_text().splitlines():
+        match = PRIMITIVE_RE.match(line)
+        if match:
+            primitives[match.group(1)] = [pin.strip() for pin in match.group(2).split(',')][1:]
+    if not primitives:
+        sys.exit(f'{path}: no primitives')
+    return primitives
+
+
 def plain_name(unit, path):
     if path.startswith(PATH_PREFIX):
         path = path[len(PATH_PREFIX):]
@@ -67,7 +84,7 @@ def plain_name(unit, path):
     return unit + '__' + '__'.join(parts) + ' '
 
 
-def cell_assignments(cells, kind, name, pin_lines):
+def cell_assignments(cells, primitives, kind, name, pin_lines):
     cell = cells[kind]
     nets = {}
     for line in pin_lines:
@@ -87,7 +104,15 @@ def cell_assignments(cells, kind, name, pin_lines):
     lines = []
     for output, function in cell.outputs.items():
         net = nets.get(output, '').strip()
-        if net:
+        primitive = f'{kind}__{output}'
+        if net and primitive in primitives:
+            terminals = [nets[output]]
+            for pin in primitives[primitive]:
+                if not nets.get(pin, '').strip():
+                    sys.exit(f'{kind} {name}: input {pin} is not connected')
+                terminals.append(nets[pin])
+            lines.append(f'  {primitive} ({", ".join(terminals)});\n')
+        elif net:
             expression = re.sub(r"(?<!')\b[A-Za-z_]\w*\b", substitute, function)
             lines.append(f'  assign {nets[output]} = {expression};\n')
     return lines
@@ -98,9 +123,13 @@ def main():
     parser.add_argument('netlist', type=pathlib.Path)
     parser.add_argument('-o', '--output', type=pathlib.Path, required=True, help='output folder')
     parser.add_argument('--cells', type=pathlib.Path, help='combinational cells to write as assignments')
+    parser.add_argument('--primitives', type=pathlib.Path, help='user-defined primitives of those cells')
     args = parser.parse_args()
 
     cells = read_cells(args.cells) if args.cells else {}
+    primitives = read_primitives(args.primitives) if args.primitives else {}
+    if primitives and not cells:
+        sys.exit('--primitives needs --cells')
     args.output.mkdir(parents=True, exist_ok=True)
     for stale in args.output.glob('*.v'):
         stale.unlink()
@@ -136,7 +165,7 @@ def main():
             # Combinational cells
             if instance is not None:
                 if line.strip() == ');':
-                    lines += cell_assignments(cells, instance[0], instance[1], instance[2])
+                    lines += cell_assignments(cells, primitives, instance[0], instance[1], instance[2])
                     num_assigned += 1
                     instance = None
                 else:
@@ -160,7 +189,7 @@ def main():
     if not modules:
         sys.exit(f'{args.netlist}: no modules')
     print(f'{len(modules)} modules written to {args.output}, {len(renamed)} renamed, '
-          f'{num_assigned} cells written as assignments')
+          f'{num_assigned} cells written as {"primitives" if primitives else "assignments"}')
 
 
 if __name__ == '__main__':
