@@ -25,7 +25,7 @@ GATE_TIME     := /usr/bin/time -f "%e s, peak %M KB"
 
 # Address-space cap (KB) on each simulator build and run, which keeps a large
 # netlist from pushing the shared machine into swapless memory exhaustion
-GATE_MEM_LIMIT ?= 18000000
+GATE_MEM_LIMIT ?= 7000000
 GATE_ULIMIT    := ulimit -v $(GATE_MEM_LIMIT) &&
 
 # Wall-clock limit (s) on each build and run

@@ -103,7 +103,7 @@ The netlist is therefore not the one that layout uses. It checks the front end, 
 
 ### 7.1 Cell models
 
-`make gate-cells` writes one module per combinational cell from the `function` of each output pin in the four Liberty files that the flow maps to (AO, OA, INVBUF and SIMPLE, RVT, slow corner), with cgn_gate_cells.py, into $(BUILD)/gate/cells. It then drives every combination of 0, 1 and X on the inputs of all 169 cells (192,569 patterns) into these models and into the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell, in Icarus Verilog, and fails on any difference, X included. The flip-flops used in Verilator come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models.
+`make gate-cells` writes one module per combinational cell from the `function` of each output pin in the four Liberty files that the flow maps to (AO, OA, INVBUF and SIMPLE, RVT, slow corner), with cgn_gate_cells.py, into $(BUILD)/gate/cells. For Icarus Verilog it also writes one user-defined primitive per output pin (`AO21x1_ASAP7_75t_R__Y`), whose table holds the value of the function for every combination of 0, 1 and X on the inputs. The tie cells have no inputs and stay assignments. It then drives every such combination on the inputs of all 169 cells (192,569 patterns) into both models and into the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell, in Icarus Verilog, and fails on any difference, X included. The flip-flops used in Verilator come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models.
 
 ### 7.2 Smoke test
 
@@ -113,44 +113,45 @@ cgn_gate_split.py writes the netlist into $(BUILD)/gate/split as one file per mo
 
 ### 7.3 Reset from X
 
-`make gate-xcheck` builds tb_gate_xcheck in Icarus Verilog on the split netlist of section 7.2, whose cell assignments treat X exactly as the PDK models do (section 7.1), with the PDK flip-flop models unchanged, UDP tables included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
+`make gate-xcheck` splits the netlist again, into $(BUILD)/gate/xsplit, with every combinational cell written as instances of the primitives of section 7.1, which treat X exactly as the PDK models do. Written as assignments, the netlist did not fit the memory cap of section 7.4 in iverilog, because an assignment costs it about 6 KB in operators and their nets against about 2.6 KB for a primitive. tb_gate_xcheck is built on this netlist in Icarus Verilog with the PDK flip-flop models unchanged, UDP tables included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
 
 ### 7.4 Limits and results
 
-Every step runs under an address-space cap (`GATE_MEM_LIMIT`, 18 GB by default) and a wall-clock limit (`GATE_TIMEOUT`, 5,400 s by default). The targets fail when a tool, the netlist, a cell model, a Liberty file or a testbench file is missing, when a tool crashes or runs out of time, and when the testbench reports a failure or no pass.
+Every simulator build and run is placed under an address-space cap (`GATE_MEM_LIMIT`, 7 GB by default), and every step, synthesis included, under a wall-clock limit (`GATE_TIMEOUT`, 5,400 s by default). The targets fail when a tool, the netlist, a cell model, a Liberty file or a testbench file is missing, when a tool crashes or runs out of time, and when the testbench reports a failure or no pass.
 
-The runs below were made from commit 52b768e, whose RTL is that of main at 3113340 (the later commits change constraints, documents and one comment), on the shared machine next to a layout run and other builds, with NUM_CORES=2 and JOBS=2. Peak memory is that of the largest single process of a step. The table below gives the figures of each step.
+The runs below were made from commit 2c8a3f0, whose RTL is that of main at 7d23892, on the shared machine next to a layout run and other builds, with NUM_CORES=2, JOBS=2 and `GATE_MEM_LIMIT` at 7 GB. Peak memory is that of the largest single process of a step, with 1 GB taken as 1,000,000 KB as /usr/bin/time reports it. The table below gives the figures of each step.
 
 | Step | Result | Time | Peak memory |
 |---|---|---|---|
-| `make gate-netlist` | 1,512,074 cells in 84 modules, 210 MB netlist | 1,024 s | 4.1 GB |
-| `make gate-cells` | 169 cells, 192,569 patterns, 0 mismatches | 8 s | not measured |
-| Netlist split | 1,369,542 cells written as assignments | 14 s | not measured |
-| Unit libraries, Verilator | 13 libraries | 2,900 s added up | 3.3 GB |
-| tb_gate_top, Verilator | Testbench linked with the libraries | 37 s | 0.4 GB |
-| `smoke` test | 35 passed, 0 failed, 11,897 cycles | 102 s | 0.1 GB |
-| `make gate-xcheck`, iverilog | XCHECK_BUILD | XCHECK_BUILD_TIME | XCHECK_BUILD_MEM |
-| `make gate-xcheck`, vvp | XCHECK_RUN | XCHECK_RUN_TIME | XCHECK_RUN_MEM |
+| `make gate-netlist` | 1,247,928 cells in 84 modules, 178 MB netlist | 1,427 s | 3.48 GB |
+| `make gate-cells` | 169 cells, 192,569 patterns, 0 mismatches | 26 s | 0.05 GB |
+| Netlist split, assignments | 1,109,179 cells written as assignments | 81 s | 0.11 GB |
+| Netlist split, primitives | 1,109,179 cells written as primitives | 55 s | 0.11 GB |
+| Unit libraries, Verilator | 13 libraries | 7,241 s added up | 4.01 GB |
+| tb_gate_top, Verilator | Testbench linked with the libraries | 68 s | 0.38 GB |
+| `smoke` test | 35 passed, 0 failed, 11,897 cycles | 96 s | 0.05 GB |
+| `make gate-xcheck`, iverilog | 430 MB vvp image | 1,434 s | 5.89 GB |
+| `make gate-xcheck`, vvp | 845 checks, 0 unknown, PASS | 193 s | 1.78 GB |
 
-ABC took about 3 minutes of the synthesis time, and coarse and fine synthesis most of the rest. The unit libraries were built two at a time for part of the run, with the times and peaks in the table below. cgn_mxu was verilated in an earlier run that was stopped during its C++ compile, so its line gives the compile alone.
+Coarse and fine synthesis took most of the synthesis time, with 370 s in `opt_expr` and 334 s in `opt_clean`. The first gate-xcheck build, with the cells written as assignments, stopped at the 7 GB cap after 791 s. The unit libraries were built with JOBS=1, one or two at a time and beside the gate-xcheck build, with the times and peaks in the table below.
 
 | Unit | Cells | Time | Peak memory |
 |---|---:|---:|---:|
-| cgn_regs | 5,179 | 26 s | 0.32 GB |
-| cgn_mtab | 17,436 | 45 s | 0.35 GB |
-| cgn_cmd | 26,754 | 39 s | 0.32 GB |
-| cgn_dma | 59,262 | 83 s | 0.50 GB |
-| cgn_sig | 46,188 | 65 s | 0.41 GB |
-| cgn_spad | 52,219 | 71 s | 0.42 GB |
-| cgn_seq | 32,581 | 66 s | 0.36 GB |
-| cgn_mxu | about 244,000 | 110 s | 1.6 GB |
-| cgn_vpu | about 421,000 | 1,440 s | 3.3 GB |
-| cgn_beam, lane 0 | about 268,000 | 369 s | 2.4 GB |
-| cgn_beam, lane 1 | about 268,000 | 505 s | 2.4 GB |
-| cgn_trace, lane 0 | 35,488 | 43 s | 0.37 GB |
-| cgn_trace, lane 1 | 35,487 | 39 s | 0.37 GB |
+| cgn_regs | 5,179 | 76 s | 0.32 GB |
+| cgn_mtab | 17,436 | 155 s | 0.41 GB |
+| cgn_cmd | 26,754 | 138 s | 0.36 GB |
+| cgn_dma | 59,256 | 241 s | 0.56 GB |
+| cgn_sig | 46,188 | 237 s | 0.49 GB |
+| cgn_spad | 52,219 | 181 s | 0.45 GB |
+| cgn_seq | 32,581 | 190 s | 0.45 GB |
+| cgn_mxu | 244,798 | 1,982 s | 2.55 GB |
+| cgn_vpu | 421,459 | 2,248 s | 4.01 GB |
+| cgn_beam, lane 0 | 135,543 | 822 s | 1.17 GB |
+| cgn_beam, lane 1 | 135,541 | 561 s | 1.17 GB |
+| cgn_trace, lane 0 | 35,490 | 234 s | 0.42 GB |
+| cgn_trace, lane 1 | 35,489 | 176 s | 0.42 GB |
 
-cgn_vpu spent 807 s in Verilator's conversion and 571 s in the C++ compile of its two grouped source files, each of which took about 1.7 GB in the compiler.
+cgn_vpu spent about 1,000 s in Verilator's conversion and the rest in the C++ compile of its two grouped source files, one after the other, at up to 2.9 GB in the compiler.
 
 ## 8 Macro models
 
