@@ -115,21 +115,21 @@ The kept modules are given in the table below.
 
 The netlist is therefore not the one that layout uses. It checks the front end, coarse and fine synthesis, flop and macro mapping and a logic-preserving ABC mapping.
 
-### 7.1 Cell models
+### 8.1 Cell models
 
 `make gate-cells` writes one module per combinational cell from the `function` of each output pin in the four Liberty files that the flow maps to (AO, OA, INVBUF and SIMPLE, RVT, slow corner), with cgn_gate_cells.py, into $(BUILD)/gate/cells. For Icarus Verilog it also writes one user-defined primitive per output pin (`AO21x1_ASAP7_75t_R__Y`), whose table holds the value of the function for every combination of 0, 1 and X on the inputs. The tie cells have no inputs and stay assignments. It then drives every such combination on the inputs of all 169 cells (192,569 patterns) into both models and into the PDK models in $FLOW_HOME/platforms/asap7/verilog/stdcell, in Icarus Verilog, and fails on any difference, X included. The flip-flops used in Verilator come from dv/gate/cgn_gate_flops.v, because Verilator does not evaluate the UDP tables and delayed timing-check nets of the PDK sequential models.
 
-### 7.2 Smoke test
+### 8.2 Smoke test
 
 `make gate-smoke` runs the `smoke` top-level test on the netlist in Verilator. tb_gate_top is tb_top with the netlist in place of the RTL and without the internal monitors, which have no hierarchy to probe, so the scoreboard checks the results in memory as usual. The test passes when the testbench reports no failure and at least one pass.
 
 cgn_gate_split.py writes the netlist into $(BUILD)/gate/split as one file per module, renames the path-named modules to plain identifiers (`cgn_vpu_lane__u_vpu__g_lane_0__u_lane`), and writes every combinational cell as one continuous assignment per output, the Liberty function of cgn_gate_cells.v with the pins replaced by their nets. Verilator inlines cell instances in a time that grows faster than their number (7.7 s for the 46,000 cells of cgn_sig, against 1.2 s with assignments). Each unit is then verilated and compiled into a library of its own (`--lib-create`), finding its modules in the split folder (`-y`), and the testbench links the 13 libraries. Verilator's `--hierarchical` mode cannot be used, because it passes the testbench and its delays to every block, which `--lib-create` rejects. `GATE_BLOCK_JOBS` sets how many units are built at a time (default 1).
 
-### 7.3 Reset from X
+### 8.3 Reset from X
 
-`make gate-xcheck` splits the netlist again, into $(BUILD)/gate/xsplit, with every combinational cell written as instances of the primitives of section 7.1, which treat X exactly as the PDK models do. Written as assignments, the netlist did not fit the memory cap of section 7.4 in iverilog, because an assignment costs it about 6 KB in operators and their nets against about 2.6 KB for a primitive. tb_gate_xcheck is built on this netlist in Icarus Verilog with the PDK flip-flop models unchanged, UDP tables included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
+`make gate-xcheck` splits the netlist again, into $(BUILD)/gate/xsplit, with every combinational cell written as instances of the primitives of section 8.1, which treat X exactly as the PDK models do. Written as assignments, the netlist did not fit the memory cap of section 8.4 in iverilog, because an assignment costs it about 6 KB in operators and their nets against about 2.6 KB for a primitive. tb_gate_xcheck is built on this netlist in Icarus Verilog with the PDK flip-flop models unchanged, UDP tables included, so that X propagates as in the library. Reset is asserted from time zero, with every flop and macro output still X, for 16 cycles, and released with both buses idle. The AXI valid and ready outputs, the register port's valid, ready and response fields, and the interrupt are checked once in reset and on each of 64 cycles after it. Any unknown bit fails the run.
 
-### 7.4 Limits and results
+### 8.4 Limits and results
 
 Every simulator build and run is placed under an address-space cap (`GATE_MEM_LIMIT`, 7 GB by default), and every step, synthesis included, under a wall-clock limit (`GATE_TIMEOUT`, 5,400 s by default). The targets fail when a tool, the netlist, a cell model, a Liberty file or a testbench file is missing, when a tool crashes or runs out of time, and when the testbench reports a failure or no pass.
 
