@@ -112,57 +112,94 @@ The formal proofs run by `make formal` are listed in the following table.
 
 ## Synthesis and layout
 
-`make synth` synthesizes each unit at the default configuration through the OpenROAD flow and times it at the slow
-corner before placement, on data pins only. cgn_mxu is synthesized as one row (cgn_mxu_row) and the rest with the 64
-rows as black boxes timed by the row's Liberty model (`syn/README.md`, section 5). The figures are given in the
-following table. "Buffered" is the worst slack after the report's own `repair_design` on a copy that is not saved.
+`make synth` synthesizes each unit at the default configuration (64 x 64 array, 1 MiB scratchpad, 16 contexts, two
+lanes) through the OpenROAD flow, and times it at the slow corner (WC) before placement, on data pins only, because
+the reset net is unbuffered until placement. cgn_mxu is synthesized as its row (cgn_mxu_row) and the rest with the 64
+rows as black boxes timed by the row's Liberty model, and cgn_vpu in the same way as its two lane designs and the rest
+(`syn/README.md`, sections 5 and 6). Arrays over 4,096 bits that are read as a RAM map to ASAP7 fakeram or
+fakeregfile macros through `cgn_ram_1p` and `cgn_ram_1r1w`. The figures are given in the following table. "Buffered"
+is the worst slack after the report's own `repair_design` on a copy that is not saved. No unit has a failing endpoint
+before buffering.
 
 | Unit | Cells | Flops | Macros | Worst setup slack, WC (ps) | Buffered (ps) | Make target |
 |------|------:|------:|-------:|---------------------------:|--------------:|-------------|
-| cgn_regs | 4,238 | 740 | 0 | +645 | +645 | `make synth-cgn_regs` |
-| cgn_cmd | 28,768 | 5,093 | 0 | +272 | +272 | `make synth-cgn_cmd` |
-| cgn_mtab | 16,860 | 1,910 | 52 | +427 | +427 | `make synth-cgn_mtab` |
+| cgn_regs | 4,270 | 741 | 0 | +706 | +706 | `make synth-cgn_regs` |
+| cgn_cmd | 29,269 | 5,133 | 0 | +362 | +362 | `make synth-cgn_cmd` |
+| cgn_mtab | 17,271 | 1,918 | 52 | +426 | +426 | `make synth-cgn_mtab` |
 | cgn_sig | 71,623 | 11,929 | 0 | +1,148 | +1,148 | `make synth-cgn_sig` |
 | cgn_dma | 48,778 | 8,755 | 29 | +1,068 | +1,068 | `make synth-cgn_dma` |
-| cgn_spad | 217,878 | 11,246 | 128 | +1,305 | +1,305 | `make synth-cgn_spad` |
-| cgn_mxu_row | 42,719 | 4,032 | 0 | +751 | +751 | `make synth-cgn_mxu_row` |
-| cgn_mxu without rows | 111,306 | 67,607 | 256 | -2,537 | +786 | `make synth-cgn_mxu` |
-| cgn_trace | 36,904 | 4,959 | 70 | +596 | +596 | `make synth-cgn_trace` |
-| cgn_beam (Q5.13 search) | 256,496 | 16,495 | 32 | +683 | not run | `make synth SYN_UNITS=cgn_beam` |
+| cgn_spad | 224,237 | 11,322 | 128 | +1,287 | +1,287 | `make synth-cgn_spad` |
+| cgn_seq | 30,497 | 4,282 | 0 | +750 | +750 | `make synth-cgn_seq` |
+| cgn_mxu_row | 43,578 | 4,552 | 0 | +787 | +787 | `make synth-cgn_mxu_row` |
+| cgn_mxu without rows | 113,962 | 68,582 | 256 | +826 | +826 | `make synth-cgn_mxu` |
+| cgn_vpu_lane | 4,969 | 241 | 0 | +751 | +751 | `make synth-cgn_vpu_lane` |
+| cgn_vpu_dw_lane | 7,758 | 375 | 0 | +502 | +502 | `make synth-cgn_vpu_dw_lane` |
+| cgn_vpu without lanes | not finished | | | | | `make synth-cgn_vpu` |
+| cgn_beam, one lane | 121,843 | 15,364 | 32 | +512 | +512 | `make synth-cgn_beam` |
+| cgn_trace, one lane | 36,904 | 4,959 | 70 | +596 | +596 | `make synth-cgn_trace` |
 
-The whole of cgn_mxu is 2,845,322 cells and 325,655 flops. cgn_mtab, cgn_cmd, cgn_regs, cgn_sig, cgn_dma and cgn_spad
-were synthesized before the last changes to the scratchpad (a fifth shared stream), the register file (ring register
-refusal) and VERIFY (depthwise region size), and cgn_mxu before the tile rows were registered row to row. cgn_beam was
-synthesized before the search state was widened to Q5.16. cgn_seq and cgn_vpu have not been synthesized at the
-default configuration.
+cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs, so
+the whole unit has 2,902,954 cells and 359,910 flops. cgn_vpu holds 64 lanes of each kind, 814,528 cells in its lanes
+alone. The top level holds two copies of cgn_beam and of cgn_trace. cgn_regs was measured before a ring size of 0 was
+refused (one comparison), and cgn_dma before a descriptor read error was kept to its own beat (one assignment). Every
+other row was measured on the RTL it describes.
 
-At the place-and-route size, `make pnr` was run to the stages in the following table.
+The cells of each unit at the place-and-route size (16 x 16 array, 64 KiB scratchpad) are given in the following
+table, from the latest stage that each unit reached.
 
-| Unit | Stage | Cells | Worst data setup slack, WC (ps) | Notes |
-|------|-------|------:|--------------------------------:|-------|
-| cgn_regs | routed (6_final) | 9,731 | +565 | 0 DRC; hold +11 ps at WC and +10 ps at BC, with the 50 ps input budget |
-| cgn_mtab | routed | 22,639 | +73 | 0 DRC; hold +61 ps at WC and -7 ps at BC; BC setup +526 ps. With the 50 ps input budget it ran out of hold buffers at clock tree synthesis |
-| cgn_cmd | clock tree | | | Ran out of hold buffers with the 50 ps input budget; not rerun |
-| cgn_vpu | floorplan | 370,486 | -64 | Before the depthwise write port; 68 endpoints on one parameter write-address bit, fixed in the RTL since and not rerun |
-| cgn_mxu | floorplan | 181,790 | +844 | |
-| cgn_dma | floorplan | 66,053 | +1,011 | |
-| cgn_spad | floorplan | | +1,341 | Before the fifth shared stream |
-| cgn_beam | floorplan | 283,452 | +517 | Q5.16 search |
-| cgn_trace | floorplan | 40,467 | +588 | Before the section buffer |
+| Unit | Cells | Stage | Make target |
+|------|------:|-------|-------------|
+| cgn_regs | 5,858 | routed | `make pnr UNIT=cgn_regs` |
+| cgn_cmd | 32,439 | routed, before the ring base restart | `make pnr UNIT=cgn_cmd` |
+| cgn_mtab | 22,639 | routed with earlier constraints, rerouting under way | `make pnr UNIT=cgn_mtab` |
+| cgn_seq | 31,770 | floorplan | `make pnr UNIT=cgn_seq PNR_STAGE=floorplan` |
+| cgn_sig | 47,645 | synthesis | `make pnr UNIT=cgn_sig PNR_STAGE=synth` |
+| cgn_dma | 63,595 | synthesis | `make pnr UNIT=cgn_dma PNR_STAGE=synth` |
+| cgn_spad | 54,267 | synthesis, 64 macros | `make pnr UNIT=cgn_spad PNR_STAGE=synth` |
+| cgn_mxu | 184,988 | floorplan, +879 ps | `make pnr UNIT=cgn_mxu PNR_STAGE=floorplan` |
+| cgn_vpu | not finished | synthesis under way; lanes alone 203,632 | `make pnr UNIT=cgn_vpu PNR_STAGE=floorplan` |
+| cgn_beam, one lane | 130,035 | floorplan, +583 ps | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan` |
+| cgn_trace, one lane | 40,467 | floorplan, before the section buffer | `make pnr UNIT=cgn_trace PNR_STAGE=floorplan` |
+
+Four units are above 60,000 cells. cgn_mxu holds 256 processing elements with their shadow weights and the
+accumulator logic. cgn_vpu holds 32 requantizers (16 post-processing and 16 depthwise lanes), each with a 33 x 17-bit
+multiplier, a rounding adder and a shifter, which at 16 lanes come to 203,632 cells in the lanes alone. cgn_beam keeps
+its 32 survivors in registers, because the search compares the issued survivor with all of them in one cycle, and its
+queue of 32 sorted entries and log-add tables take most of the rest. cgn_dma holds four read-buffer output queues of 4
+x 262 bits, the 16 x 256-bit narrow tile buffer, which at exactly 4,096 bits stays in flops, and the 256-bit data
+paths of its clients.
+
+`make pnr UNIT=<unit>` runs the stock OpenROAD flow at the place-and-route size, with one configuration and one set of
+constraints for every unit (`syn/README.md`, sections 1 to 3). The units that have been routed with the present
+constraints are given in the following table. Slack is that of data paths, and hold is repaired with a 30 ps margin.
+
+| Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Make target |
+|------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-------------|
+| cgn_regs | 5,858 | 748.7 | 0 | +566 | +64 | +820 | +25 | 0 | `make pnr UNIT=cgn_regs` |
+| cgn_cmd | 32,439 | 4,318 | 0 | +250 | +64 | +622 | +26 | 0 | `make pnr UNIT=cgn_cmd` |
+
+Both were laid out whole. cgn_cmd was routed before the submission ring restart on a base change (one register and a
+comparison more). cgn_regs took 84 minutes and 3.2 GB on the shared machine, and cgn_cmd 67 minutes of detailed
+routing and 9.9 GB. No other unit has been routed with the present constraints. cgn_mxu, cgn_vpu and cgn_beam are too
+large to route whole on this machine and are to be laid out as parts (cgn_mxu_row, cgn_mxu_acc, and the lanes of
+cgn_vpu). Release 1.0 has not been declared, because not every unit has passed `make pnr`.
 
 ## Known issues
 
-- Only cgn_regs and cgn_mtab have been placed and routed. cgn_mtab (`make pnr UNIT=cgn_mtab`) has -7 ps of hold
-  slack at the fast corner (BC), because hold is repaired at the slow corner only. cgn_regs was routed with the 50 ps
-  minimum input delay that was later raised to 150 ps and has not been rerun. Routing cgn_mtab takes about 9 GB.
-- cgn_vpu has 370,486 cells at the place-and-route size, twice the array's 181,790 and too large for one layout run.
-  The depthwise engine is most of it: its four window banks are exactly 4,096 bits at 16 lanes, so the RAM wrapper
-  keeps them in flops, and it has its own 16 requantization lanes.
-- cgn_seq and cgn_vpu have not been synthesized at the default configuration, and cgn_mxu has -2,537 ps before
-  buffering at full size (unbuffered fanout of `read_tag`, +786 ps after `repair_design`).
-- `make gate-smoke` has not been run. The Verilator build of the 1.39-million-cell netlist of cgn_top_pnr needs more
-  than 13 GB and was stopped. `make gate-xcheck` passed on a netlist made before the last RTL changes, with the flow's
-  memory limit raised to 8,192 bits, which is no longer needed and no longer set.
+- Layout is incomplete. Only cgn_regs and cgn_cmd have been routed with the present constraints (`make pnr`), and
+  cgn_mtab, cgn_seq, cgn_sig, cgn_dma, cgn_spad, cgn_trace and the parts of cgn_mxu, cgn_vpu and cgn_beam have not.
+  Routing took 67 to 84 minutes a unit on the shared machine, and one detailed route of cgn_mxu_row was stopped when
+  the machine ran out of memory. Release 1.0 is therefore not declared.
+- cgn_vpu is above cgn_mxu at the place-and-route size, against the goal of sitting near it. Its 32 lanes alone are
+  203,632 cells at 16 lanes. The first attempt moved the depthwise window, the activation tables and the word queue
+  into regfile macros and shared one multiplier per requantizer, the second wrote the product as a radix-4 Booth
+  multiplier (8 percent fewer cells in the post-processing lane). Getting below cgn_mxu would need the depthwise engine
+  to share requantizers with post-processing, which the architecture rules out for throughput.
+- The synthesis of cgn_vpu without its lanes at full size, and of cgn_vpu at the place-and-route size, had not
+  finished when this list was written (both in ABC after more than an hour), so the unit has no whole figure.
+- The gate-level runs (`make gate-smoke`, `make gate-xcheck`) passed on the netlist of the RTL before the last
+  changes to the vector unit, the trace unit's result writes, VERIFY, the ring size check and the ring base restart
+  (`syn/README.md`, section 8.4). They take about three hours together on the shared machine and were not rerun.
 - The float64 agreement check gates on every chunk that reaches a lane and fails: 207 of 214 chunks (96.7 percent)
   in `make test`, against 98 percent. The second attempt on the numerics widened the search state from Q5.13 to Q5.16
   and extended the log-add table from 8 to 12 nats, which gave 318 of 320 (99.4 percent) on chunks of the model alone
@@ -177,9 +214,21 @@ At the place-and-route size, `make pnr` was run to the stages in the following t
   the current layer's last post. Real time is met with about 8 percent margin.
 - A convolution that reads the previous layer's output starts after the output blocks that its first time block needs,
   but its later blocks wait for the whole previous layer.
+- The sequencer does not order a layer's output writes after that layer's own depthwise or window reads. VERIFY
+  refuses a program whose layer regions overlap in that way, so no verified model can reach the case, but the
+  sequencer unit testbench feeds programs that bypass VERIFY.
+- Two scratchpad effects cost cycles but no data. The scratchpad's write-empty flag stays low while posts arrive and
+  drain every cycle, so the sequencer's wait for landed output lasts until a gap between passes. The bank hash places
+  words w and w+1 in one bank when the low nibble of w is 15 and the carry sets the folded bits, so the window
+  reader's second port then loses a cycle.
+- `formal/cmd/rings.sby` proves the ring indices and the fetch accounting, not that each dispatch takes the descriptor
+  at the head of the ring by its contents. That check did not finish by induction in 20 minutes, nor as a bounded
+  check beyond step 11.
 - cp_beam_start_wait is not hit (`dv/cov/known_missed.txt`). The default build is not instrumented for coverage, to
   keep CI time down, so `perf` and `slot_swap` do not count towards it.
 - The unit testbenches were written by the units' designers, each with its own reference model. The top-level
   testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL. The
-  decoder's numerics in the model were changed by the decoder's designer to follow the changed specification.
-- A full CI run took 25.4 minutes in a clean clone on this 8-core machine, with the test runs six at a time.
+  decoder's numerics in the model were changed by the decoder's designer to follow the changed specification, and
+  the VERIFY rules of the model by the designer of VERIFY.
+- A full CI run took 25.4 minutes in a clean clone on this 8-core machine in an earlier rehearsal, with the test runs six
+  at a time.

@@ -76,24 +76,25 @@ Both lanes meet the clock with margin, as given in the table of section 7. Their
 
 ## 7 Results
 
-`make synth` (NUM_CORES=2) produced the table below from the synthesis stage of each design, at the default configuration and the slow corner. Failing ends count data endpoints with negative setup slack before buffering.
+`make synth` (NUM_CORES=2) gives the figures in the table below, from the synthesis stage of each design at the default configuration and the slow corner. Failing ends count data endpoints with negative setup slack before buffering.
 
 | Unit | Cells | Flops | Macros | Worst setup slack, WC (ps) | Failing ends | Buffered (ps) | Target |
 |------|------:|------:|-------:|---------------------------:|-------------:|--------------:|--------|
-| cgn_regs | 4,238 | 740 | 0 | +645 | 0 | +645 | `make synth-cgn_regs` |
-| cgn_cmd | 28,768 | 5,093 | 0 | +272 | 0 | +272 | `make synth-cgn_cmd` |
-| cgn_mtab | 16,860 | 1,910 | 52 | +427 | 0 | +427 | `make synth-cgn_mtab` |
+| cgn_regs | 4,270 | 741 | 0 | +706 | 0 | +706 | `make synth-cgn_regs` |
+| cgn_cmd | 29,269 | 5,133 | 0 | +362 | 0 | +362 | `make synth-cgn_cmd` |
+| cgn_mtab | 17,271 | 1,918 | 52 | +426 | 0 | +426 | `make synth-cgn_mtab` |
 | cgn_sig | 71,623 | 11,929 | 0 | +1,148 | 0 | +1,148 | `make synth-cgn_sig` |
 | cgn_dma | 48,778 | 8,755 | 29 | +1,068 | 0 | +1,068 | `make synth-cgn_dma` |
-| cgn_spad | 217,878 | 11,246 | 128 | +1,305 | 0 | +1,305 | `make synth-cgn_spad` |
-| cgn_mxu_row | 42,719 | 4,032 | 0 | +751 | 0 | +751 | `make synth-cgn_mxu_row` |
-| cgn_mxu | 111,306 | 67,607 | 256 | -2,537 | 1811 | +786 | `make synth-cgn_mxu` |
+| cgn_spad | 224,237 | 11,322 | 128 | +1,287 | 0 | +1,287 | `make synth-cgn_spad` |
+| cgn_seq | 30,497 | 4,282 | 0 | +750 | 0 | +750 | `make synth-cgn_seq` |
+| cgn_mxu_row | 43,578 | 4,552 | 0 | +787 | 0 | +787 | `make synth-cgn_mxu_row` |
+| cgn_mxu | 113,962 | 68,582 | 256 | +826 | 0 | +826 | `make synth-cgn_mxu` |
 | cgn_vpu_lane | 4,969 | 241 | 0 | +751 | 0 | +751 | `make synth-cgn_vpu_lane` |
 | cgn_vpu_dw_lane | 7,758 | 375 | 0 | +502 | 0 | +502 | `make synth-cgn_vpu_dw_lane` |
+| cgn_beam | 121,843 | 15,364 | 32 | +512 | 0 | +512 | `make synth-cgn_beam` |
+| cgn_trace | 36,904 | 4,959 | 70 | +596 | 0 | +596 | `make synth-cgn_trace` |
 
-cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole of cgn_mxu therefore has 2,845,322 cells and 325,655 flops (64 rows of 42,719 cells and 4,032 flops, plus 111,306 and 67,607). Its negative slack before buffering comes from unbuffered nets such as `read_tag`, where one INVx1 drives 129 loads and 640 fF. After `repair_design` the worst path has +786 ps.
-
-cgn_seq, cgn_trace and cgn_beam are still being changed and were not synthesized at full size for this table. The two vpu lane rows were run with NUM_CORES=2 by `make synth-cgn_vpu`, whose third design, cgn_vpu with the 128 lanes as macros, had not finished synthesis when the table was written, so the whole of cgn_vpu has no figure yet.
+cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole of cgn_mxu therefore has 2,902,954 cells and 359,910 flops. The accumulator and output buffer are split into lane groups, each with its own registered read tag and address copies, which removed the unbuffered fanout that had left -2,537 ps before buffering. cgn_beam and cgn_trace are one lane each. The third design of `make synth-cgn_vpu`, cgn_vpu with the 128 lanes as macros, had not finished synthesis when the table was written. cgn_regs was synthesized before a ring size of 0 was refused, and cgn_dma before a descriptor read error was kept to its own beat; both changes are a single comparison or assignment.
 
 ## 8 Gate-level runs
 
