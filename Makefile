@@ -187,7 +187,7 @@ formal:
 	@echo "formal: every proof passed"
 
 mutants:
-	@$(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+	@BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
 
 include dv/cov/cov.mk
 include syn/syn.mk

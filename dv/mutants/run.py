@@ -13,7 +13,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WAIVERS = ROOT / "dv/mutants/waivers.tsv"
-WORK = ROOT / "build/mutants"
+WORK = ROOT / os.environ.get("BUILD", "build") / "mutants"
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VFLAGS = ["--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-O2", "-j", "2",
           "--output-split-cfuncs", "500",
@@ -73,7 +73,7 @@ def main():
     units = set(sys.argv[1:])
     rows = [row for row in load(TABLE) if not units or row["unit"] in units]
     waived = {row["id"]: row["reason"] for row in load(WAIVERS)}
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for row, outcome in pool.map(build_and_run, rows):
