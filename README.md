@@ -177,19 +177,22 @@ constraints are given in the following table. Slack is that of data paths, and h
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-------------|
 | cgn_regs | 5,858 | 748.7 | 0 | +566 | +64 | +820 | +25 | 0 | `make pnr UNIT=cgn_regs` |
 | cgn_cmd | 32,439 | 4,318 | 0 | +250 | +64 | +622 | +26 | 0 | `make pnr UNIT=cgn_cmd` |
+| cgn_mxu_row | 13,331 | 1,705.2 | 0 | +720 | +69 | +1,255 | +28 | 0 | `make pnr UNIT=cgn_mxu_row` |
 
-Both were laid out whole. cgn_cmd was routed before the submission ring restart on a base change (one register and a
-comparison more). cgn_regs took 84 minutes and 3.2 GB on the shared machine, and cgn_cmd 67 minutes of detailed
-routing and 9.9 GB. No other unit has been routed with the present constraints. cgn_mxu, cgn_vpu and cgn_beam are too
-large to route whole on this machine and are to be laid out as parts (cgn_mxu_row, cgn_mxu_acc, and the lanes of
-cgn_vpu). Release 1.0 has not been declared, because not every unit has passed `make pnr`.
+cgn_regs and cgn_cmd were laid out whole. cgn_cmd was routed before the submission ring restart on a base change (one
+register and a comparison more). cgn_mxu, cgn_vpu and cgn_beam are too large to route whole on this machine and are
+laid out as parts. cgn_mxu_row, the array row of cgn_mxu, is the first of them. Its first detailed route was stopped
+when the machine ran out of memory, and the flow was resumed from the stored global route of the same run. cgn_regs
+took 84 minutes and 3.2 GB on the shared machine, cgn_cmd 67 minutes of detailed routing and 9.9 GB, and cgn_mxu_row
+2 hours 16 minutes and 4.4 GB up to the stop and 40 minutes after it. No other unit or part has been routed with the
+present constraints. Release 1.0 has not been declared, because not every unit has passed `make pnr`.
 
 ## Known issues
 
-- Layout is incomplete. Only cgn_regs and cgn_cmd have been routed with the present constraints (`make pnr`), and
-  cgn_mtab, cgn_seq, cgn_sig, cgn_dma, cgn_spad, cgn_trace and the parts of cgn_mxu, cgn_vpu and cgn_beam have not.
-  Routing took 67 to 84 minutes a unit on the shared machine, and one detailed route of cgn_mxu_row was stopped when
-  the machine ran out of memory. Release 1.0 is therefore not declared.
+- Layout is incomplete. Only cgn_regs, cgn_cmd and the array row cgn_mxu_row have been routed with the present
+  constraints (`make pnr`), and cgn_mtab, cgn_seq, cgn_sig, cgn_dma, cgn_spad, cgn_trace, the accumulator part of
+  cgn_mxu and the parts of cgn_vpu and cgn_beam have not. Routing took 67 minutes to over 2 hours a unit on the shared
+  machine. Release 1.0 is therefore not declared.
 - cgn_vpu is above cgn_mxu at the place-and-route size, against the goal of sitting near it. Its 32 lanes alone are
   203,632 cells at 16 lanes. The first attempt moved the depthwise window, the activation tables and the word queue
   into regfile macros and shared one multiplier per requantizer, the second wrote the product as a radix-4 Booth
