@@ -82,17 +82,17 @@ table. Targets are the requirements' figures.
 
 | Figure | Measured | Target | Make target (test) |
 |--------|----------|--------|--------------------|
-| Cycles per 1,024-frame chunk of the reference network, four chunks back to back at 200-cycle DRAM latency, first array pass to last over four | 216,750 (211.7 per output frame) | <= 236,300 | `make test` (`perf`, default build) |
-| Interval between completions in that run | 216,750 | <= 236,300 | `make test` (`perf`) |
+| Cycles per 1,024-frame chunk of the reference network, four chunks back to back at 200-cycle DRAM latency, first array pass to last over four | 216,754 (211.7 per output frame) | <= 236,300 | `make test` (`perf`, default build) |
+| Interval between completions in that run | 216,752 | <= 236,300 | `make test` (`perf`) |
 | Array busy on strided and pointwise layers in that run | 97.62 % (strided 100.00 %, pointwise 96.57 %) | >= 80 % | `make test` (`perf`) |
-| Pointwise passes waiting for depthwise output in that run (DW_WAIT) | 116,676 cycles | reported | `make test` (`perf`) |
+| Pointwise passes waiting for depthwise output in that run (DW_WAIT) | 116,674 cycles | reported | `make test` (`perf`) |
 | Depthwise engine, kernel 15, 512 steps of one group | 1,965 cycles alone and beside busy post-processing (3.744 per step) | 4 commands of 256 channels back to back <= 7,821 | `make test` (`dw`, `vpu` unit tests) |
 | Longest scratchpad wait with every stream on one bank | 9 cycles (window reader 5) | 12 (window reader 5) | `make test` (`spad` unit test) |
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
-| Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.11 % | <= 10 % | `make test` (`slot_swap`, default build) |
+| Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.07 % | <= 10 % | `make test` (`slot_swap`, default build) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
-| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 207 of 214 (96.7 %) | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 3,496 of 3,496 | all | `make test` (`numpy`, `check_conv.py`) |
+| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 263 of 271 (97.0 %) | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 3,857 of 3,857 | all | `make test` (`numpy`, `check_conv.py`) |
 | Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.8 % lines (5,157 of 5,166), 99.5 % branches (1,293 of 1,299); 120 of 121 cover points | 90 %, every cover point | `make coverage` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
 
@@ -151,7 +151,7 @@ table, from the latest stage that each unit reached.
 |------|------:|-------|-------------|
 | cgn_regs | 5,858 | routed | `make pnr UNIT=cgn_regs` |
 | cgn_cmd | 32,439 | routed, before the ring base restart | `make pnr UNIT=cgn_cmd` |
-| cgn_mtab | 22,639 | routed with earlier constraints, rerouting under way | `make pnr UNIT=cgn_mtab` |
+| cgn_mtab | 22,792 | routed, before the overlap and reserved-field rules of VERIFY | `make pnr UNIT=cgn_mtab` |
 | cgn_seq | 31,770 | floorplan | `make pnr UNIT=cgn_seq PNR_STAGE=floorplan` |
 | cgn_sig | 47,645 | synthesis | `make pnr UNIT=cgn_sig PNR_STAGE=synth` |
 | cgn_dma | 63,595 | synthesis | `make pnr UNIT=cgn_dma PNR_STAGE=synth` |
@@ -177,20 +177,23 @@ constraints are given in the following table. Slack is that of data paths, and h
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-------------|
 | cgn_regs | 5,858 | 748.7 | 0 | +566 | +64 | +820 | +25 | 0 | `make pnr UNIT=cgn_regs` |
 | cgn_cmd | 32,439 | 4,318 | 0 | +250 | +64 | +622 | +26 | 0 | `make pnr UNIT=cgn_cmd` |
+| cgn_mtab | 22,792 | 7,456.4 | 52 | +171 | +67 | +574 | +21 | 0 | `make pnr UNIT=cgn_mtab` |
 | cgn_mxu_row | 13,331 | 1,705.2 | 0 | +720 | +69 | +1,255 | +28 | 0 | `make pnr UNIT=cgn_mxu_row` |
 
-cgn_regs and cgn_cmd were laid out whole. cgn_cmd was routed before the submission ring restart on a base change (one
-register and a comparison more). cgn_mxu, cgn_vpu and cgn_beam are too large to route whole on this machine and are
+cgn_regs, cgn_cmd and cgn_mtab were laid out whole. cgn_cmd was routed before the submission ring restart on a base
+change (one register and a comparison more), and cgn_mtab before the overlap and reserved-field rules of VERIFY (14
+cells more at full size). cgn_mxu, cgn_vpu and cgn_beam are too large to route whole on this machine and are
 laid out as parts. cgn_mxu_row, the array row of cgn_mxu, is the first of them. Its first detailed route was stopped
 when the machine ran out of memory, and the flow was resumed from the stored global route of the same run. cgn_regs
-took 84 minutes and 3.2 GB on the shared machine, cgn_cmd 67 minutes of detailed routing and 9.9 GB, and cgn_mxu_row
+took 84 minutes and 3.2 GB on the shared machine, cgn_cmd 67 minutes of detailed routing and 9.9 GB, cgn_mtab 112
+minutes and 9.1 GB, and cgn_mxu_row
 2 hours 16 minutes and 4.4 GB up to the stop and 40 minutes after it. No other unit or part has been routed with the
 present constraints. Release 1.0 has not been declared, because not every unit has passed `make pnr`.
 
 ## Known issues
 
-- Layout is incomplete. Only cgn_regs, cgn_cmd and the array row cgn_mxu_row have been routed with the present
-  constraints (`make pnr`), and cgn_mtab, cgn_seq, cgn_sig, cgn_dma, cgn_spad, cgn_trace, the accumulator part of
+- Layout is incomplete. Only cgn_regs, cgn_cmd, cgn_mtab and the array row cgn_mxu_row have been routed with the
+  present constraints (`make pnr`), and cgn_seq, cgn_sig, cgn_dma, cgn_spad, cgn_trace, the accumulator part of
   cgn_mxu and the parts of cgn_vpu and cgn_beam have not. Routing took 67 minutes to over 2 hours a unit on the shared
   machine. Release 1.0 is therefore not declared.
 - cgn_vpu is above cgn_mxu at the place-and-route size, against the goal of sitting near it. Its 32 lanes alone are
@@ -203,14 +206,14 @@ present constraints. Release 1.0 has not been declared, because not every unit h
 - The gate-level runs (`make gate-smoke`, `make gate-xcheck`) passed on the netlist of the RTL before the last
   changes to the vector unit, the trace unit's result writes, VERIFY, the ring size check and the ring base restart
   (`syn/README.md`, section 8.4). They take about three hours together on the shared machine and were not rerun.
-- The float64 agreement check gates on every chunk that reaches a lane and fails: 207 of 214 chunks (96.7 percent)
+- The float64 agreement check gates on every chunk that reaches a lane and fails: 263 of 271 chunks (97.0 percent)
   in `make test`, against 98 percent. The second attempt on the numerics widened the search state from Q5.13 to Q5.16
   and extended the log-add table from 8 to 12 nats, which gave 318 of 320 (99.4 percent) on chunks of the model alone
   and one more agreeing chunk on the top-level dumps. Every miss is a chunk of a random-weight network (kinds 0 and 3)
-  with near-uniform outputs. Of the seven, five have a negative margin (the lane found the likelier prefix), one is a
-  float64 tie (3e-9 nats), and one has a margin of 0.31 nats. Chunks whose logits saturate tie exactly in many frames,
+  with near-uniform outputs. Of the eight, six have a negative margin (the lane found the likelier prefix), one has a
+  margin of 0.001 nats and one of 0.31 nats. Chunks whose logits saturate tie exactly in many frames,
   so the misses follow from tie order and from -32768 being log zero in the lane rather than from the number format.
-- The pointwise passes still wait on the depthwise engine for 116,676 cycles over the four chunks of `perf`,
+- The pointwise passes still wait on the depthwise engine for 116,674 cycles over the four chunks of `perf`,
   against "near zero" after a chunk's first DWPW layer. The counter counts pointwise windows held on depthwise
   output, which also happens while the array is busy with other passes. About one time block (about 1,100 cycles) of
   array idle remains at each DWPW to DWPW boundary, because the next layer's last channel group can start only after
