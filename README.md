@@ -182,13 +182,13 @@ constraints are given in the following table. Slack is that of data paths, and h
 
 cgn_regs, cgn_cmd and cgn_mtab were laid out whole. cgn_cmd was routed before the submission ring restart on a base
 change (one register and a comparison more), and cgn_mtab before the overlap and reserved-field rules of VERIFY (14
-cells more at full size). cgn_mxu, cgn_vpu and cgn_beam are too large to route whole on this machine and are
-laid out as parts. cgn_mxu_row, the array row of cgn_mxu, is the first of them. Its first detailed route was stopped
-when the machine ran out of memory, and the flow was resumed from the stored global route of the same run. cgn_regs
-took 84 minutes and 3.2 GB on the shared machine, cgn_cmd 67 minutes of detailed routing and 9.9 GB, cgn_mtab 112
-minutes and 9.1 GB, and cgn_mxu_row
-2 hours 16 minutes and 4.4 GB up to the stop and 40 minutes after it. No other unit or part has been routed with the
-present constraints. Release 1.0 has not been declared, because not every unit has passed `make pnr`.
+cells more at full size). cgn_mxu, cgn_vpu and cgn_beam are too large to route whole on this machine and are laid out
+as parts. cgn_mxu_row, the array row of cgn_mxu, is the first of them. Its first detailed route was stopped when the
+machine ran out of memory, and the flow was resumed from the stored global route of the same run. cgn_regs took 84
+minutes and 3.2 GB on the shared machine, cgn_cmd 67 minutes of detailed routing and 9.9 GB, cgn_mtab 112 minutes and
+9.1 GB, and cgn_mxu_row 2 hours 16 minutes and 4.4 GB up to the stop and 40 minutes after it. No other unit or part
+has been routed with the present constraints. Release 1.0 has not been declared, because not every unit has passed
+`make pnr`.
 
 ## Known issues
 
