@@ -93,7 +93,7 @@ table. Targets are the requirements' figures.
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
 | Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 263 of 271 (97.0 %) | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
 | Integer convolutions recomputed by NumPy and compared with the array's sums | 3,857 of 3,857 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.8 % lines (5,157 of 5,166), 99.5 % branches (1,293 of 1,299); 120 of 121 cover points | 90 %, every cover point | `make coverage` |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.8 % lines (5,239 of 5,248), 99.7 % branches (1,329 of 1,333); 120 of 121 cover points | 90 %, every cover point | `make coverage` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
 
 The formal proofs run by `make formal` are listed in the following table.
