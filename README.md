@@ -236,5 +236,5 @@ has been routed with the present constraints. Release 1.0 has not been declared,
   testbench, the C++ model and the NumPy checks were written from the specification without reading the RTL. The
   decoder's numerics in the model were changed by the decoder's designer to follow the changed specification, and
   the VERIFY rules of the model by the designer of VERIFY.
-- A full CI run took 25.4 minutes in a clean clone on this 8-core machine in an earlier rehearsal, with the test runs six
-  at a time.
+- A full CI run took 49.6 minutes in a clean clone with an empty HOME on this 8-core machine, while two layout runs and
+  a synthesis shared it, and 25.4 minutes in an earlier rehearsal on an idle machine, with the test runs six at a time.
