@@ -201,8 +201,8 @@ has been routed with the present constraints. Release 1.0 has not been declared,
   into regfile macros and shared one multiplier per requantizer, the second wrote the product as a radix-4 Booth
   multiplier (8 percent fewer cells in the post-processing lane). Getting below cgn_mxu would need the depthwise engine
   to share requantizers with post-processing, which the architecture rules out for throughput.
-- The synthesis of cgn_vpu without its lanes at full size, and of cgn_vpu at the place-and-route size, had not
-  finished when this list was written (both in ABC after more than an hour), so the unit has no whole figure.
+- The synthesis of cgn_vpu without its lanes at full size, and of cgn_vpu at the place-and-route size, were stopped
+  in ABC after more than an hour each on the loaded machine, so the unit has no whole figure.
 - The gate-level runs (`make gate-smoke`, `make gate-xcheck`) passed on the netlist of the RTL before the last
   changes to the vector unit, the trace unit's result writes, VERIFY, the ring size check and the ring base restart
   (`syn/README.md`, section 8.4). They take about three hours together on the shared machine and were not rerun.

@@ -94,7 +94,7 @@ Both lanes meet the clock with margin, as given in the table of section 7. Their
 | cgn_beam | 121,843 | 15,364 | 32 | +512 | 0 | +512 | `make synth-cgn_beam` |
 | cgn_trace | 36,904 | 4,959 | 70 | +596 | 0 | +596 | `make synth-cgn_trace` |
 
-cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole of cgn_mxu therefore has 2,902,954 cells and 359,910 flops. The accumulator and output buffer are split into lane groups, each with its own registered read tag and address copies, which removed the unbuffered fanout that had left -2,537 ps before buffering. cgn_beam and cgn_trace are one lane each. The third design of `make synth-cgn_vpu`, cgn_vpu with the 128 lanes as macros, had not finished synthesis when the table was written. cgn_regs was synthesized before a ring size of 0 was refused, and cgn_dma before a descriptor read error was kept to its own beat; both changes are a single comparison or assignment.
+cgn_mxu counts its 64 row instances among its 256 macros, the other 192 being accumulator and output buffer RAMs. The whole of cgn_mxu therefore has 2,902,954 cells and 359,910 flops. The accumulator and output buffer are split into lane groups, each with its own registered read tag and address copies, which removed the unbuffered fanout that had left -2,537 ps before buffering. cgn_beam and cgn_trace are one lane each. The third design of `make synth-cgn_vpu`, cgn_vpu with the 128 lanes as macros, was stopped in ABC after more than an hour on the loaded machine and has no figure. cgn_regs was synthesized before a ring size of 0 was refused, and cgn_dma before a descriptor read error was kept to its own beat; both changes are a single comparison or assignment.
 
 ## 8 Gate-level runs
 
