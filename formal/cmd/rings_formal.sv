@@ -35,20 +35,12 @@ module rings_formal
 
   // The ring logic sees the reorder buffer depth only as the number of
   // descriptors it may reserve, so a depth of four keeps the proof small.
-  localparam cgn_cfg_t Cfg = '{
-    ArrayDim: 16,
-    SpadBytes: 1 << 16,
-    SpadBanks: 16,
-    AccDepth: 512,
-    NumSlots: 4,
-    MaxLayers: 32,
-    NumLanes: 2,
-    MaxBeam: 32,
-    MaxSamples: 5120,
-    MaxFrames: 1024,
-    RobDepth: 4,
-    RawAreas: 2
-  };
+  function automatic cgn_cfg_t with_rob_depth(cgn_cfg_t cfg, int unsigned depth);
+    cfg.RobDepth = depth;
+    return cfg;
+  endfunction
+
+  localparam cgn_cfg_t Cfg = with_rob_depth(CgnPnrCfg, 4);
   localparam int unsigned NumSlots = Cfg.NumSlots;
   localparam int unsigned NumLanes = Cfg.NumLanes;
   localparam int unsigned RobIdxWidth = $clog2(Cfg.RobDepth);
