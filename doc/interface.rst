@@ -446,13 +446,17 @@ is broken, whether or not a CRC differs as well, and CRC when every rule holds a
 known when the VERIFY starts, so a VERIFY that ends PROGRAM reads no weights.
 
 * The magic is correct, array_dim equals ArrayDim and layers is 1 to MaxLayers.
-* weight_bytes is a multiple of 32, and weight_addr is 32-byte aligned with bits 63:40 zero.
+* weight_bytes is a multiple of 32, and weight_addr is 32-byte aligned with bits 63:40 zero. The image ends at or
+  below 2^40, so weight_addr + weight_bytes is at most 2^40.
 * Every field is in the range of section 7.2, and bits 255:202 of every record are zero. The depthwise fields are
   checked in DWPW layers only. Layer 0 has cin = 1, each later layer's cin equals the previous cout, and the final
   layer has cout = 5.
 * A DWPW layer has kernel 1, stride 1, dilation 1 and pad 0 for its pointwise part, and dw_pad at most
   (dw_kernel - 1) x dw_dilation. A DWPW layer with any other stride gives PROGRAM. Any cin from 1 to 256 is accepted.
 * Residual is used only with cout of at least ArrayDim, so a final layer with residual set gives PROGRAM.
+* param_off and tile_off are multiples of 32. Every layer's parameter block and tiles lie within the weight image,
+  so param_off + 8,448 and tile_off + G_out x G_row x A x A are at most weight_bytes, with G_out output groups and
+  G_row row groups as in section 7.4. The weight CRC then covers every weight byte that a chunk reads.
 * Region bases are multiples of ArrayDim, and every region ends at or below the staging area (section 8.1).
 * Within one layer, the output region does not overlap the input, residual or depthwise region, and the depthwise
   region does not overlap the input or residual region. Two regions overlap when they share a byte, so a region may
