@@ -786,45 +786,25 @@ module cgn_top
   // Assertions
   // ---------------------------------------------------------------------------
 `ifndef SYNTHESIS
-  localparam int unsigned Int8BaseWord = (Cfg.SpadBytes - Int8AreaBytes) / Cfg.ArrayDim;
-  localparam int unsigned WordsWidth   = SampleWidth + 1;
+  logic sig_handoff_stalled;
 
-  // INT8 words of cgn_sig accepted by the scratchpad since the last hand-off
-  logic                  handoff;
-  logic                  int8_write;
-  logic                  int8_accept;
-  logic [WordsWidth-1:0] chunk_words;
-  logic [WordsWidth-1:0] int8_words_q;
-  logic                  int8_stalled_q;
-
-  assign handoff     = in_valid && in_ready;
-  assign int8_write  = sg_req_valid && sg_req_we && (sg_req_addr >= spad_addr_t'(Int8BaseWord));
-  assign int8_accept = int8_write && sg_req_ready;
-  assign chunk_words = (WordsWidth'(in_chunk.samples) + WordsWidth'(Cfg.ArrayDim - 1))
-      >> $clog2(Cfg.ArrayDim);
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      int8_words_q   <= '0;
-      int8_stalled_q <= 1'b0;
-    end else if (handoff) begin
-      int8_words_q   <= WordsWidth'(int8_accept);
-      int8_stalled_q <= int8_write && !sg_req_ready;
-    end else begin
-      int8_words_q   <= int8_words_q + WordsWidth'(int8_accept);
-      int8_stalled_q <= int8_stalled_q || (int8_write && !sg_req_ready);
-    end
-  end
-
-  // cgn_seq counts a chunk's input as landed at the first empty scratchpad
-  // write buffer after the hand-off, so every INT8 word of the chunk, the
-  // last partial one included, must be accepted by then.
-  a_sig_handoff_written :
-  assert property (@(posedge clk_i) disable iff (!rst_n)
-    handoff |-> int8_words_q == chunk_words && !int8_write);
+  cgn_sig_handoff_check #(
+    .Cfg (Cfg)
+  ) u_sig_handoff_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .in_valid_i        (in_valid),
+    .in_ready_i        (in_ready),
+    .in_samples_i      (in_chunk.samples),
+    .sp_req_valid_i    (sg_req_valid),
+    .sp_req_ready_i    (sg_req_ready),
+    .sp_req_we_i       (sg_req_we),
+    .sp_req_addr_i     (sg_req_addr),
+    .stalled_handoff_o (sig_handoff_stalled)
+  );
 
   cp_top_sig_handoff_stalled :
-  cover property (@(posedge clk_i) disable iff (!rst_n) handoff && int8_stalled_q);
+  cover property (@(posedge clk_i) disable iff (!rst_n) sig_handoff_stalled);
 `endif
 
 endmodule

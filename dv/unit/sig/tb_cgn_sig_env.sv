@@ -93,44 +93,26 @@ module tb_cgn_sig_env
   // ---------------------------------------------------------------------------
   // Hand-off after the INT8 writes
   // ---------------------------------------------------------------------------
-  // The sequencer takes a chunk's input as landed at the first empty scratchpad write buffer after the
-  // hand-off, so every INT8 word must have been accepted at the port by then, also after backpressure.
-  localparam int unsigned Int8BaseWord = (Cfg.SpadBytes - Int8AreaBytes) / Cfg.ArrayDim;
-  localparam int unsigned WordsWidth   = SampleWidth + 1;
+  logic stalled_handoff;
+  int   stalled_handoffs = 0;
 
-  logic                  handoff;
-  logic                  int8_write;
-  logic                  int8_accept;
-  logic                  int8_stalled_q;
-  logic [WordsWidth-1:0] chunk_words;
-  logic [WordsWidth-1:0] int8_words_q;
-  int                    stalled_handoffs = 0;
-
-  assign handoff     = in_valid && in_ready;
-  assign int8_write  = sp_req_valid && sp_req_we && (sp_req_addr >= spad_addr_t'(Int8BaseWord));
-  assign int8_accept = int8_write && sp_req_ready;
-  assign chunk_words = (WordsWidth'(in_chunk.samples) + WordsWidth'(Cfg.ArrayDim - 1))
-      >> $clog2(Cfg.ArrayDim);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      int8_words_q   <= '0;
-      int8_stalled_q <= 1'b0;
-    end else if (!tb_rst_n || handoff) begin
-      int8_words_q   <= WordsWidth'(tb_rst_n && int8_accept);
-      int8_stalled_q <= tb_rst_n && int8_write && !sp_req_ready;
-    end else begin
-      int8_words_q   <= int8_words_q + WordsWidth'(int8_accept);
-      int8_stalled_q <= int8_stalled_q || (int8_write && !sp_req_ready);
-    end
-  end
+  cgn_sig_handoff_check #(
+    .Cfg (Cfg)
+  ) u_handoff_check (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni && tb_rst_n),
+    .in_valid_i        (in_valid),
+    .in_ready_i        (in_ready),
+    .in_samples_i      (in_chunk.samples),
+    .sp_req_valid_i    (sp_req_valid),
+    .sp_req_ready_i    (sp_req_ready),
+    .sp_req_we_i       (sp_req_we),
+    .sp_req_addr_i     (sp_req_addr),
+    .stalled_handoff_o (stalled_handoff)
+  );
 
   always @(posedge clk_i) begin
-    if (rst_ni && tb_rst_n && handoff) begin
-      check("INT8 words accepted by the hand-off", longint'(int8_words_q), longint'(chunk_words));
-      check("no INT8 write at the hand-off", longint'(int8_write), 0);
-      if (int8_stalled_q) stalled_handoffs++;
-    end
+    if (stalled_handoff) stalled_handoffs++;
   end
 
   // ---------------------------------------------------------------------------
