@@ -443,31 +443,52 @@ module tb_cgn_sig_env
     end
   endfunction
 
+  // Models idle with every raw area free, at the start and at a reset
+  function automatic void drop_traffic();
+    chunk_valid   = 1'b0;
+    smp_rsp_valid = 1'b0;
+    sp_rsp_valid  = 1'b0;
+    in_consumed   = 1'b0;
+    in_hold       = 0;
+    sp_hold       = 0;
+    beat_busy     = 1'b0;
+    int8_owned    = 1'b0;
+    chunk_fire    = 1'b0;
+    smp_req_fire  = 1'b0;
+    sp_fire       = 1'b0;
+    beat_fire     = 1'b0;
+    dma_chunks.delete();
+    rsp_data_q.delete();
+    rsp_time_q.delete();
+    raw_free_list.delete();
+    for (int area = 0; area < Cfg.RawAreas; area++) begin
+      raw_free_list.push_back(area);
+    end
+  endfunction
+
+  // A port refused while its hold counts down
+  function automatic logic held_ready(inout int unsigned hold);
+    if (hold == 0) return go();
+    hold--;
+    return 1'b0;
+  endfunction
+
   initial begin
-    chunk_valid      = 1'b0;
+    drop_traffic();
     chunk            = '0;
     smp_req_ready    = 1'b0;
-    smp_rsp_valid    = 1'b0;
     smp_rsp          = '0;
     sp_req_ready     = 1'b0;
-    sp_rsp_valid     = 1'b0;
     sp_rsp_rdata     = '0;
     in_ready         = 1'b0;
-    in_consumed      = 1'b0;
     next_send        = 0;
     next_req         = 0;
     next_norm        = 0;
     next_in          = 0;
-    beat_busy        = 1'b0;
     beat_chunk       = 0;
     beat_index       = 0;
     beats_total      = 0;
-    int8_owned       = 1'b0;
     consume_delay    = 0;
-    chunk_fire       = 1'b0;
-    smp_req_fire     = 1'b0;
-    sp_fire          = 1'b0;
-    beat_fire        = 1'b0;
     cycle            = 0;
     first_beat_cycle = 0;
     budget_max       = 0;
@@ -476,13 +497,8 @@ module tb_cgn_sig_env
     reset_from       = ResetFrom;
     reset_hold       = 0;
     idle_check       = 1'b0;
-    in_hold          = 0;
     in_hold_done     = 1'b0;
-    sp_hold          = 0;
     sp_hold_done     = 1'b0;
-    for (int area = 0; area < Cfg.RawAreas; area++) begin
-      raw_free_list.push_back(area);
-    end
     @(posedge rst_ni);
     forever begin
       @(negedge clk_i);
@@ -504,27 +520,9 @@ module tb_cgn_sig_env
       end
       if (resets_done < NumResets && next_send >= reset_from && reset_point(resets_done)) begin
         resets_done++;
-        reset_hold    = 3;
-        tb_rst_n      = 1'b0;
-        chunk_valid   = 1'b0;
-        smp_rsp_valid = 1'b0;
-        sp_rsp_valid  = 1'b0;
-        in_consumed   = 1'b0;
-        in_hold       = 0;
-        sp_hold       = 0;
-        beat_busy     = 1'b0;
-        int8_owned    = 1'b0;
-        chunk_fire    = 1'b0;
-        smp_req_fire  = 1'b0;
-        sp_fire       = 1'b0;
-        beat_fire     = 1'b0;
-        dma_chunks.delete();
-        rsp_data_q.delete();
-        rsp_time_q.delete();
-        raw_free_list.delete();
-        for (int area = 0; area < Cfg.RawAreas; area++) begin
-          raw_free_list.push_back(area);
-        end
+        reset_hold = 3;
+        tb_rst_n   = 1'b0;
+        drop_traffic();
         $display("[sig A=%0d] reset %0d at cycle %0d, chunks %0d to %0d dropped", Bytes,
                  resets_done, cycle, next_in, next_send - 1);
         next_req   = next_send;
@@ -623,12 +621,7 @@ module tb_cgn_sig_env
         in_hold      = InHoldCycles;
         in_hold_done = 1'b1;
       end
-      if (in_hold != 0) begin
-        in_hold--;
-        in_ready = 1'b0;
-      end else begin
-        in_ready = go();
-      end
+      in_ready = held_ready(in_hold);
       if (in_valid && in_ready) begin
         if (in_chunk === sent_ctx[next_in]) begin
           passed++;
@@ -695,12 +688,7 @@ module tb_cgn_sig_env
         sp_hold      = SpHoldCycles;
         sp_hold_done = 1'b1;
       end
-      if (sp_hold != 0) begin
-        sp_hold--;
-        sp_req_ready = 1'b0;
-      end else begin
-        sp_req_ready = go();
-      end
+      sp_req_ready = held_ready(sp_hold);
 
       // Handshakes at the next edge
       #1;
