@@ -548,8 +548,11 @@ The cover points are ``cover property`` statements in the bind files ``dv/cov/cg
 the RTL module ``cgn_<name>``, so neither the RTL nor the testbenches are changed. A bind file is compiled into every
 build that contains its module. The top-level cover points are
 bound to ``cgn_top`` and can be hit only by the top-level tests. The one exception is
-``cp_top_sig_handoff_stalled``, which is placed in the assertion section of ``cgn_top`` beside the assertion whose
-counters it reads. A point is hit when its count in the merged data is above zero. No top-level test reaches
+``cp_top_sig_handoff_stalled``, which is placed in the assertion section of ``cgn_top`` and covers an output of the
+hand-off checker ``cgn_sig_handoff_check``. The checker holds the assertion ``a_sig_handoff_written`` and is
+instantiated by ``cgn_top`` and by the ``sig`` unit testbench. The cover point stays in ``cgn_top``, because the
+report adds up points by name over every run and a point inside the checker would be counted as hit by the unit run.
+A point is hit when its count in the merged data is above zero. No top-level test reaches
 ``cp_top_sig_handoff_stalled``, because the normalizer's port queue holds two requests and its INT8 writes are
 sparse between its reads, so ``b2b_stage`` saw no held-off INT8 write in 72 hand-offs. The ``sig`` unit testbench
 checks the same hand-off rule with the scratchpad model holding its port off, and fails when no hand-off follows a
