@@ -42,7 +42,7 @@ TOP_SEEDS  ?= 1 2 3
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
 KNOWN_FAIL ?=
 
-.PHONY: all lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary \
+.PHONY: all ci lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary \
         $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
 
 all: lint elab test
@@ -223,22 +223,50 @@ numpy: top
 # -----------------------------------------------------------------------------
 # Sign-off runs outside the per-landing CI
 # -----------------------------------------------------------------------------
-formal:
+# One target per proof, so that make -j runs them side by side. SymbiYosys takes its solver jobs from the
+# jobserver of make -j.
+FORMAL_SBY := $(wildcard formal/*/*.sby)
+
+.PHONY: $(foreach f,$(FORMAL_SBY),formal-run-$(basename $(notdir $(f))))
+
+# Proof file and name
+define formal_run
+formal-run-$(2):
 	@mkdir -p $(BUILD)/formal
-	@set -e; for f in $(wildcard formal/*/*.sby); do \
-	  name=$$(basename $$f .sby); \
-	  echo "== sby $$f"; \
-	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby > $(CURDIR)/$(BUILD)/formal/$$name.log 2>&1) \
-	    || { tail -20 $(BUILD)/formal/$$name.log; exit 1; }; \
-	  grep -h "DONE (" $(BUILD)/formal/$$name.log; \
-	done
+	@echo "== sby $(1)"
+	@(cd $(dir $(1)) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$(2) $(2).sby > $(CURDIR)/$(BUILD)/formal/$(2).log 2>&1) \
+	  || { tail -20 $(BUILD)/formal/$(2).log; exit 1; }
+	@grep -h "DONE (" $(BUILD)/formal/$(2).log
+endef
+$(foreach f,$(FORMAL_SBY),$(eval $(call formal_run,$(f),$(basename $(notdir $(f))))))
+
+formal: $(foreach f,$(FORMAL_SBY),formal-run-$(basename $(notdir $(f))))
 	@echo "formal: every proof passed"
 
-mutants:
-	@BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+# One target per mutant, each with its own copy and build folder
+MUTANT_IDS := $(shell $(PYTHON) dv/mutants/run.py --list $(MUTANT_UNITS))
+
+.PHONY: $(addprefix mutant-run-,$(MUTANT_IDS))
+
+$(foreach m,$(MUTANT_IDS),$(eval mutant-run-$(m): ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --one $(m)))
+
+mutants: $(addprefix mutant-run-,$(MUTANT_IDS))
+	@BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --report $(MUTANT_UNITS)
 
 include dv/cov/cov.mk
 include syn/syn.mk
+
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+# Every check of .ci/run in one graph, so that under make -j a run starts once its binary exists and proofs,
+# coverage and mutants fill the cores. Make starts prerequisites in the order given, so the builds at the head
+# of the longest chains come first.
+# The vpu testbench takes longest to verilate, so its builds and mutants follow the top-level builds.
+ci: cov-build-top_small $(BUILD)/top_default/Vtb_top $(BUILD)/top_small/Vtb_top \
+    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(addprefix mutant-run-,$(filter $(MUTANT_IDS),$(shell $(PYTHON) dv/mutants/run.py --list vpu))) \
+    lint elab test formal coverage mutants
+	@echo "ci: every check passed"
 
 clean:
 	rm -rf $(BUILD)

@@ -80,19 +80,23 @@ def build_and_run(row):
     return row, "killed" if result.returncode != 0 else "survived"
 
 
-def main():
-    units = set(sys.argv[1:])
-    rows = [row for row in load(TABLE) if not units or row["unit"] in units]
+def record(row):
+    row, outcome = build_and_run(row)
+    (WORK / row["id"] / "outcome.txt").write_text(outcome + "\n")
+    return row, outcome
+
+
+def report(rows):
     waived = {row["id"]: row["reason"] for row in load(WAIVERS)}
-    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
     outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for row, outcome in pool.map(build_and_run, rows):
-            outcomes.append((row, outcome))
-            print(f"{row['id']}  {row['unit']:6} {row['file']}:{row['line']}  {row['operator']:10} "
-                  f"{row['test']:12} {outcome}", flush=True)
+    for row in rows:
+        path = WORK / row["id"] / "outcome.txt"
+        outcome = path.read_text().strip() if path.exists() else "no outcome"
+        outcomes.append((row, outcome))
+        print(f"{row['id']}  {row['unit']:6} {row['file']}:{row['line']}  {row['operator']:10} "
+              f"{row['test']:12} {outcome}", flush=True)
     killed = sum(1 for _, outcome in outcomes if outcome == "killed")
-    skipped = sum(1 for _, outcome in outcomes if outcome in ("line gone", "does not build"))
+    skipped = sum(1 for _, outcome in outcomes if outcome in ("line gone", "does not build", "no outcome"))
     failed = [row["id"] for row, outcome in outcomes if outcome.startswith("survived") and row["id"] not in waived]
     for row, outcome in outcomes:
         if outcome.startswith("survived") and row["id"] in waived:
@@ -100,6 +104,35 @@ def main():
     waived_count = sum(1 for row, outcome in outcomes if outcome.startswith("survived") and row["id"] in waived)
     print(f"{killed + waived_count} passed, {len(failed)} failed, {skipped} skipped")
     return 1 if failed or skipped else 0
+
+
+# Modes: --list and --one give make one target per mutant, --report counts their outcomes, and
+# without a mode every mutant runs here, MUTANT_JOBS at a time
+def main():
+    args = sys.argv[1:]
+    mode = args.pop(0) if args and args[0].startswith("--") else None
+    rows = load(TABLE)
+    if mode == "--one":
+        matches = [row for row in rows if row["id"] in args]
+        if len(matches) != 1:
+            print(f"no single mutant named {' '.join(args)}")
+            return 1
+        record(matches[0])
+        return 0
+    units = set(args)
+    rows = [row for row in rows if not units or row["unit"] in units]
+    if mode == "--list":
+        print(" ".join(row["id"] for row in rows))
+        return 0
+    if mode == "--report":
+        return report(rows)
+    if mode is not None:
+        print(f"unknown mode {mode}")
+        return 2
+    jobs = int(os.environ.get("MUTANT_JOBS", max(1, (os.cpu_count() or 2) // 2)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        list(pool.map(record, rows))
+    return report(rows)
 
 
 if __name__ == "__main__":
