@@ -259,14 +259,23 @@ include syn/syn.mk
 # -----------------------------------------------------------------------------
 # CI
 # -----------------------------------------------------------------------------
-# Every check of .ci/run in one graph, so that under make -j a run starts once its binary exists and proofs,
+# Every check of .ci/run in one graph, so that under make -j a run waits only for its own binary and proofs,
 # coverage and mutants fill the cores. Make starts prerequisites in the order given, so the builds at the head
 # of the longest chains come first.
-# The vpu testbench takes longest to verilate, so its builds and mutants follow the top-level builds.
+VPU_MUTANTS := $(addprefix mutant-run-,$(filter $(MUTANT_IDS),$(shell $(PYTHON) dv/mutants/run.py --list vpu)))
+
 ci: cov-build-top_small $(BUILD)/top_default/Vtb_top $(BUILD)/top_small/Vtb_top \
-    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(addprefix mutant-run-,$(filter $(MUTANT_IDS),$(shell $(PYTHON) dv/mutants/run.py --list vpu))) \
-    lint elab test formal coverage mutants
+    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(VPU_MUTANTS) lint elab test formal coverage mutants
 	@echo "ci: every check passed"
+
+# A build of the vpu testbench holds up to 2.3 GiB (a 1.7 GiB compile beside 0.5 GiB of Verilator), so in CI
+# the vpu builds run in two chains, at most two at once
+every_other = $(if $(1),$(firstword $(1)) $(call every_other,$(wordlist 3,$(words $(1)),$(1))))
+chain       = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call chain,$(wordlist 2,$(words $(1)),$(1))))
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+  $(call chain,$(BUILD)/unit/vpu/Vtb_cgn_vpu $(call every_other,$(VPU_MUTANTS)))
+  $(call chain,cov-build-vpu $(call every_other,$(wordlist 2,$(words $(VPU_MUTANTS)),$(VPU_MUTANTS))))
+endif
 
 clean:
 	rm -rf $(BUILD)

@@ -79,15 +79,17 @@ OpenROAD flow for the synthesis, layout and gate-level targets. The make targets
 `make test` ends with a `N passed, M failed, K skipped` line. A test named in `KNOWN_FAIL` (empty today) still runs,
 but its failure is counted as skipped and does not fail the target.
 
-CI runs `.ci/run`, which installs make, g++, Python 3 and NumPy where they are missing, checks for Verilator 5, slang
-and Yosys, and calls `make -j8 ci`. The `ci` target holds `lint`, `elab`, `test`, `formal`, `coverage` and `mutants` in
-one graph, in which every test run, proof, coverage build, coverage run and mutant is a target of its own. A run starts
-as soon as its binary is built. Verilator, SymbiYosys and the mutant builds take their compile and solver jobs from the
-jobserver of that make, so at most eight jobs run at once. Run alone, `make coverage` and `make mutants` need `-j` to
-work side by side. The synthesis, layout and gate-level targets are not run by CI. Their flows are described in
-`syn/README.md`. `.ci/run` adds up the resident memory of every process it started once a second and ends with a line
-such as `ci: peak 5.8 GiB, 31.2 min`, giving the highest total and the wall time. The run fails if that sampler stops
-early. Each mutant run is limited to 2 GiB of address space.
+CI runs `.ci/run`, which installs make, g++, Python 3, NumPy and ccache where they are missing, checks for Verilator 5,
+slang and Yosys, and calls `make -j8 ci`. The `ci` target holds `lint`, `elab`, `test`, `formal`, `coverage` and
+`mutants` in one graph, in which every test run, proof, coverage build, coverage run and mutant is a target of its own.
+A run waits only for its own binary, not for the other builds. Verilator, SymbiYosys and the mutant builds take their
+compile and solver jobs from the jobserver of that make, so at most eight jobs run at once. The builds share a compiler
+cache in `build/ccache`, so the Verilator runtime library is compiled once per set of flags. The builds of the vpu
+testbench run at most two at a time, because each holds up to 2.3 GiB. Run alone, `make coverage` and `make mutants`
+need `-j` to work side by side. The synthesis, layout and gate-level targets are not run by CI. Their flows are
+described in `syn/README.md`. `.ci/run` adds up the resident memory of every process it started once a second and ends
+with a line such as `ci: peak 5.8 GiB, 31.2 min`, giving the highest total and the wall time. The run fails if that
+sampler stops early. Each mutant run is limited to 2 GiB of address space.
 
 ## 4 Measured results
 
