@@ -243,12 +243,13 @@ $(foreach f,$(FORMAL_SBY),$(eval $(call formal_run,$(f),$(basename $(notdir $(f)
 formal: $(foreach f,$(FORMAL_SBY),formal-run-$(basename $(notdir $(f))))
 	@echo "formal: every proof passed"
 
-# One target per mutant, each with its own copy and build folder
+# A build and a run target per mutant, each mutant with its own copy and build folder
 MUTANT_IDS := $(shell $(PYTHON) dv/mutants/run.py --list $(MUTANT_UNITS))
 
-.PHONY: $(addprefix mutant-run-,$(MUTANT_IDS))
+.PHONY: $(addprefix mutant-build-,$(MUTANT_IDS)) $(addprefix mutant-run-,$(MUTANT_IDS))
 
-$(foreach m,$(MUTANT_IDS),$(eval mutant-run-$(m): ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --one $(m)))
+$(foreach m,$(MUTANT_IDS),$(eval mutant-build-$(m): ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --build $(m)))
+$(foreach m,$(MUTANT_IDS),$(eval mutant-run-$(m): mutant-build-$(m) ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --run $(m)))
 
 mutants: $(addprefix mutant-run-,$(MUTANT_IDS))
 	@BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --report $(MUTANT_UNITS)
@@ -262,19 +263,20 @@ include syn/syn.mk
 # Every check of .ci/run in one graph, so that under make -j a run waits only for its own binary and proofs,
 # coverage and mutants fill the cores. Make starts prerequisites in the order given, so the builds at the head
 # of the longest chains come first.
-VPU_MUTANTS := $(addprefix mutant-run-,$(filter $(MUTANT_IDS),$(shell $(PYTHON) dv/mutants/run.py --list vpu)))
+VPU_MUTANTS := $(filter $(MUTANT_IDS),$(shell $(PYTHON) dv/mutants/run.py --list vpu))
 
 ci: cov-build-top_small $(BUILD)/top_default/Vtb_top $(BUILD)/top_small/Vtb_top \
-    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(VPU_MUTANTS) lint elab test formal coverage mutants
+    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(addprefix mutant-run-,$(VPU_MUTANTS)) lint elab test formal coverage mutants
 	@echo "ci: every check passed"
 
 # A build of the vpu testbench holds up to 2.3 GiB (a 1.7 GiB compile beside 0.5 GiB of Verilator), so in CI
-# the vpu builds run in two chains, at most two at once
-every_other = $(if $(1),$(firstword $(1)) $(call every_other,$(wordlist 3,$(words $(1)),$(1))))
-chain       = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call chain,$(wordlist 2,$(words $(1)),$(1))))
+# the vpu builds run in two chains, at most two at once. The mutant runs stay outside the chains.
+VPU_BUILDS  := $(addprefix mutant-build-,$(VPU_MUTANTS))
+every_other  = $(if $(1),$(firstword $(1)) $(call every_other,$(wordlist 3,$(words $(1)),$(1))))
+chain        = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call chain,$(wordlist 2,$(words $(1)),$(1))))
 ifneq ($(filter ci,$(MAKECMDGOALS)),)
-  $(call chain,$(BUILD)/unit/vpu/Vtb_cgn_vpu $(call every_other,$(VPU_MUTANTS)))
-  $(call chain,cov-build-vpu $(call every_other,$(wordlist 2,$(words $(VPU_MUTANTS)),$(VPU_MUTANTS))))
+  $(call chain,$(BUILD)/unit/vpu/Vtb_cgn_vpu $(call every_other,$(VPU_BUILDS)))
+  $(call chain,cov-build-vpu $(call every_other,$(wordlist 2,$(words $(VPU_BUILDS)),$(VPU_BUILDS))))
 endif
 
 clean:

@@ -48,23 +48,36 @@ def prepare(row):
     return work, None
 
 
-def build_and_run(row):
-    work, problem = prepare(row)
-    if problem:
-        return row, problem
+def sources_of(row):
     kind, name = row["test"].split(":", 1)
     if kind == "unit":
         sources = ["-f", f"dv/unit/{name}/files.f"] + [str(p) for p in (ROOT / "dv/unit" / name).glob("*.cpp")]
-        top, run_args = f"tb_cgn_{name}", []
-    else:
-        sources = ["+define+CGN_TB_CFG=cgn_pkg::CgnPnrCfg", "-f", "rtl/cgn_top.f", "-f", "dv/tb/files.f"]
-        sources += [str(p) for p in (ROOT / "dv/model").glob("cgn_*.cpp")]
-        top, run_args = "tb_top", [f"+test={name}", "+seed=1"]
-    with open(work / "build.log", "w") as log:
-        build = subprocess.run([VERILATOR, *VFLAGS, *sources, "--top-module", top, "-Mdir", "obj"], cwd=work,
-                               stdout=log, stderr=subprocess.STDOUT)
-    if build.returncode != 0:
-        return row, "does not build"
+        return sources, f"tb_cgn_{name}", []
+    sources = ["+define+CGN_TB_CFG=cgn_pkg::CgnPnrCfg", "-f", "rtl/cgn_top.f", "-f", "dv/tb/files.f"]
+    sources += [str(p) for p in (ROOT / "dv/model").glob("cgn_*.cpp")]
+    return sources, "tb_top", [f"+test={name}", "+seed=1"]
+
+
+# A build that fails leaves its outcome, and the run then has nothing to do
+def build(row):
+    work, problem = prepare(row)
+    if not problem:
+        sources, top, _ = sources_of(row)
+        with open(work / "build.log", "w") as log:
+            result = subprocess.run([VERILATOR, *VFLAGS, *sources, "--top-module", top, "-Mdir", "obj"], cwd=work,
+                                    stdout=log, stderr=subprocess.STDOUT)
+        if result.returncode != 0:
+            problem = "does not build"
+    if problem:
+        (work / "outcome.txt").write_text(problem + "\n")
+    return problem
+
+
+def run(row):
+    work = WORK / row["id"]
+    if (work / "outcome.txt").exists():
+        return (work / "outcome.txt").read_text().strip()
+    _, top, run_args = sources_of(row)
 
     # Output goes straight to the log, so a mutant run that prints without end cannot grow this process
     with open(work / "run.log", "w") as log:
@@ -72,18 +85,20 @@ def build_and_run(row):
             result = subprocess.run(["prlimit", f"--as={RUN_LIMIT_BYTES}", "--", f"obj/V{top}", "+verilator+seed+1",
                                      "+verilator+rand+reset+2", *run_args],
                                     cwd=work, stdout=log, stderr=subprocess.STDOUT, timeout=RUN_LIMIT_S)
+            # A run ended by a signal (an allocation abort under the limit, a crash) was stopped by no check
+            if result.returncode < 0:
+                outcome = f"survived (ended by signal {-result.returncode})"
+            else:
+                outcome = "killed" if result.returncode != 0 else "survived"
         except subprocess.TimeoutExpired:
-            return row, "survived (wall-clock limit)"
-    # A run ended by a signal (an allocation abort under the limit, a crash) was stopped by no check
-    if result.returncode < 0:
-        return row, f"survived (ended by signal {-result.returncode})"
-    return row, "killed" if result.returncode != 0 else "survived"
+            outcome = "survived (wall-clock limit)"
+    (work / "outcome.txt").write_text(outcome + "\n")
+    return outcome
 
 
 def record(row):
-    row, outcome = build_and_run(row)
-    (WORK / row["id"] / "outcome.txt").write_text(outcome + "\n")
-    return row, outcome
+    build(row)
+    return run(row)
 
 
 def report(rows):
@@ -106,18 +121,21 @@ def report(rows):
     return 1 if failed or skipped else 0
 
 
-# Modes: --list and --one give make one target per mutant, --report counts their outcomes, and
-# without a mode every mutant runs here, MUTANT_JOBS at a time
+# Modes: --list, --build and --run give make two targets per mutant, --report counts their outcomes, and
+# without a mode every mutant is built and run here, MUTANT_JOBS at a time
 def main():
     args = sys.argv[1:]
     mode = args.pop(0) if args and args[0].startswith("--") else None
     rows = load(TABLE)
-    if mode == "--one":
+    if mode in ("--build", "--run"):
         matches = [row for row in rows if row["id"] in args]
         if len(matches) != 1:
             print(f"no single mutant named {' '.join(args)}")
             return 1
-        record(matches[0])
+        if mode == "--build":
+            build(matches[0])
+        else:
+            run(matches[0])
         return 0
     units = set(args)
     rows = [row for row in rows if not units or row["unit"] in units]
