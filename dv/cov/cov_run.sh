@@ -137,7 +137,7 @@ build() {
   fi
   mkdir -p "$mdir"
   rm -f "$mdir/build.rc"
-  nice -n 10 "$VERILATOR" "${VFLAGS[@]}" "$VLT" "${defines[@]}" "${sources[@]}" "${binds[@]}" \
+  "$VERILATOR" "${VFLAGS[@]}" "$VLT" "${defines[@]}" "${sources[@]}" "${binds[@]}" \
     "${models[@]}" --top-module "$top" -Mdir "$mdir" > "$mdir/build.log" 2>&1
   echo $? > "$mdir/build.rc"
   echo "built $name: rc $(cat "$mdir/build.rc"), binds: ${binds[*]:-none}"
