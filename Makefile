@@ -265,16 +265,18 @@ include syn/syn.mk
 # of the longest chains come first.
 VPU_MUTANTS := $(filter $(MUTANT_IDS),$(shell $(PYTHON) dv/mutants/run.py --list vpu))
 
-ci: cov-build-top_small $(BUILD)/top_default/Vtb_top $(BUILD)/top_small/Vtb_top \
-    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(addprefix mutant-run-,$(VPU_MUTANTS)) lint elab test formal coverage mutants
+ci: cov-build-top_small $(BUILD)/top_default/Vtb_top $(BUILD)/top_small/Vtb_top elab \
+    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(addprefix mutant-run-,$(VPU_MUTANTS)) lint test formal coverage mutants
 	@echo "ci: every check passed"
 
 # A build of the vpu testbench holds up to 2.3 GiB (a 1.7 GiB compile beside 0.5 GiB of Verilator), so in CI
-# the vpu builds run in two chains, at most two at once. The mutant runs stay outside the chains.
+# the vpu builds run in two chains, at most two at once, and only after the Yosys elaboration of cgn_top, which
+# holds 4.3 GiB. The mutant runs stay outside the chains.
 VPU_BUILDS  := $(addprefix mutant-build-,$(VPU_MUTANTS))
 every_other  = $(if $(1),$(firstword $(1)) $(call every_other,$(wordlist 3,$(words $(1)),$(1))))
 chain        = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call chain,$(wordlist 2,$(words $(1)),$(1))))
 ifneq ($(filter ci,$(MAKECMDGOALS)),)
+  $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu: | elab
   $(call chain,$(BUILD)/unit/vpu/Vtb_cgn_vpu $(call every_other,$(VPU_BUILDS)))
   $(call chain,cov-build-vpu $(call every_other,$(wordlist 2,$(words $(VPU_BUILDS)),$(VPU_BUILDS))))
 endif
