@@ -221,7 +221,7 @@ numpy: top
 	  echo $$? > $(BUILD)/results/numpy_beam.rc; echo "numpy beam: $$(tail -1 $(BUILD)/results/numpy_beam.log)"
 
 # -----------------------------------------------------------------------------
-# Sign-off runs outside the per-landing CI
+# Proofs and mutants
 # -----------------------------------------------------------------------------
 # One target per proof, so that make -j runs them side by side. SymbiYosys takes its solver jobs from the
 # jobserver of make -j.

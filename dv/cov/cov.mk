@@ -17,7 +17,7 @@ COV_TOP_TESTS_SMALL ?= $(filter-out $(patsubst small_%,%,$(patsubst %_s$(SEED),%
 COV_RUN := VERILATOR="$(VERILATOR)" PYTHON="$(PYTHON)" COV_DIR="$(COV_DIR)" SEED="$(SEED)" VLT="$(VLT)" RTL_F="$(RTL_F)" \
            TOP_TESTS_SMALL="$(COV_TOP_TESTS_SMALL)" TOP_TESTS_DEFAULT="$(COV_TOP_TESTS_DEFAULT)" dv/cov/cov_run.sh
 
-# Builds and runs, each a target so that make -j runs them side by side and starts a run once its build is done
+# Builds and runs, each a target so that make -j runs them side by side and a run waits only for its own build
 COV_PLAN   := $(shell $(COV_RUN) plan)
 COV_BUILDS := $(patsubst build:%,%,$(filter build:%,$(COV_PLAN)))
 COV_RUNS   := $(filter run:%,$(COV_PLAN))
