@@ -42,7 +42,7 @@ TOP_SEEDS  ?= 1 2 3
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
 KNOWN_FAIL ?=
 
-.PHONY: all lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary \
+.PHONY: all ci lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary \
         $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
 
 all: lint elab test
@@ -221,24 +221,65 @@ numpy: top
 	  echo $$? > $(BUILD)/results/numpy_beam.rc; echo "numpy beam: $$(tail -1 $(BUILD)/results/numpy_beam.log)"
 
 # -----------------------------------------------------------------------------
-# Sign-off runs outside the per-landing CI
+# Proofs and mutants
 # -----------------------------------------------------------------------------
-formal:
+# One target per proof, so that make -j runs them side by side. SymbiYosys takes its solver jobs from the
+# jobserver of make -j.
+FORMAL_SBY := $(wildcard formal/*/*.sby)
+
+.PHONY: $(foreach f,$(FORMAL_SBY),formal-run-$(basename $(notdir $(f))))
+
+# Proof file and name
+define formal_run
+formal-run-$(2):
 	@mkdir -p $(BUILD)/formal
-	@set -e; for f in $(wildcard formal/*/*.sby); do \
-	  name=$$(basename $$f .sby); \
-	  echo "== sby $$f"; \
-	  (cd $$(dirname $$f) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$$name $$name.sby > $(CURDIR)/$(BUILD)/formal/$$name.log 2>&1) \
-	    || { tail -20 $(BUILD)/formal/$$name.log; exit 1; }; \
-	  grep -h "DONE (" $(BUILD)/formal/$$name.log; \
-	done
+	@echo "== sby $(1)"
+	@(cd $(dir $(1)) && sby -f --prefix $(CURDIR)/$(BUILD)/formal/$(2) $(2).sby > $(CURDIR)/$(BUILD)/formal/$(2).log 2>&1) \
+	  || { tail -20 $(BUILD)/formal/$(2).log; exit 1; }
+	@grep -h "DONE (" $(BUILD)/formal/$(2).log
+endef
+$(foreach f,$(FORMAL_SBY),$(eval $(call formal_run,$(f),$(basename $(notdir $(f))))))
+
+formal: $(foreach f,$(FORMAL_SBY),formal-run-$(basename $(notdir $(f))))
 	@echo "formal: every proof passed"
 
-mutants:
-	@BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py $(MUTANT_UNITS)
+# A build and a run target per mutant, each mutant with its own copy and build folder
+MUTANT_IDS := $(shell $(PYTHON) dv/mutants/run.py --list $(MUTANT_UNITS))
+
+.PHONY: $(addprefix mutant-build-,$(MUTANT_IDS)) $(addprefix mutant-run-,$(MUTANT_IDS))
+
+$(foreach m,$(MUTANT_IDS),$(eval mutant-build-$(m): ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --build $(m)))
+$(foreach m,$(MUTANT_IDS),$(eval mutant-run-$(m): mutant-build-$(m) ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --run $(m)))
+
+mutants: $(addprefix mutant-run-,$(MUTANT_IDS))
+	@BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --report $(MUTANT_UNITS)
 
 include dv/cov/cov.mk
 include syn/syn.mk
+
+# -----------------------------------------------------------------------------
+# CI
+# -----------------------------------------------------------------------------
+# Every check of .ci/run in one graph, so that under make -j a run waits only for its own binary and proofs,
+# coverage and mutants fill the cores. Make starts prerequisites in the order given, so the builds at the head
+# of the longest chains come first.
+VPU_MUTANTS := $(filter $(MUTANT_IDS),$(shell $(PYTHON) dv/mutants/run.py --list vpu))
+
+ci: cov-build-top_small $(BUILD)/top_default/Vtb_top $(BUILD)/top_small/Vtb_top elab \
+    $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu $(addprefix mutant-run-,$(VPU_MUTANTS)) lint test formal coverage mutants
+	@echo "ci: every check passed"
+
+# A build of the vpu testbench holds up to 2.3 GiB (a 1.7 GiB compile beside 0.5 GiB of Verilator), so in CI
+# the vpu builds run in two chains, at most two at once, and only after the Yosys elaboration of cgn_top, which
+# holds 4.3 GiB. The mutant runs stay outside the chains.
+VPU_BUILDS  := $(addprefix mutant-build-,$(VPU_MUTANTS))
+every_other  = $(if $(1),$(firstword $(1)) $(call every_other,$(wordlist 3,$(words $(1)),$(1))))
+chain        = $(if $(word 2,$(1)),$(eval $(word 2,$(1)): | $(word 1,$(1)))$(call chain,$(wordlist 2,$(words $(1)),$(1))))
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+  $(BUILD)/unit/vpu/Vtb_cgn_vpu cov-build-vpu: | elab
+  $(call chain,$(BUILD)/unit/vpu/Vtb_cgn_vpu $(call every_other,$(VPU_BUILDS)))
+  $(call chain,cov-build-vpu $(call every_other,$(wordlist 2,$(words $(VPU_BUILDS)),$(VPU_BUILDS))))
+endif
 
 clean:
 	rm -rf $(BUILD)
