@@ -256,6 +256,8 @@ struct VerifyOutcome {
 };
 
 VerifyOutcome program_check(uint64_t model_addr, const BuildCfg& cfg);
+// Rewrites both CRCs of the image at model_addr after an edit
+void model_seal(uint64_t model_addr);
 
 std::vector<uint16_t> sample_values(uint32_t seed, int pattern, unsigned n);
 void samples_build(uint32_t seed, int pattern, unsigned n, uint64_t addr);

@@ -16,6 +16,8 @@ unsigned dw_row_bytes(unsigned channels, unsigned array_dim) {
 
 namespace {
 
+constexpr uint64_t kDramSpan = 1ull << 40;
+
 struct Region {
   bool used = false;
   uint64_t base = 0;
@@ -84,6 +86,7 @@ VerifyOutcome program_check(uint64_t model_addr, const BuildCfg& cfg) {
   if (header.weight_bytes % kBeatBytes != 0) return refuse(0, "weight_bytes");
   if (header.weight_addr % kBeatBytes != 0) return refuse(0, "weight_addr alignment");
   if (!reserved_clear(bytes, 24 * 8 + 40, 24 * 8 + 63)) return refuse(0, "weight_addr bits 63:40");
+  if (header.weight_addr + header.weight_bytes > kDramSpan) return refuse(0, "image past 2^40");
 
   // Records
   const uint64_t staging =
@@ -116,6 +119,15 @@ VerifyOutcome program_check(uint64_t model_addr, const BuildCfg& cfg) {
     }
     if (rec.residual && rec.cout < a) return refuse(l, "residual below ArrayDim");
 
+    // Parameter block and tiles within the weight image
+    TileMap map = tile_map(rec, a);
+    uint64_t tile_bytes = uint64_t(map.out_groups) * map.row_groups * a * a;
+    if (rec.param_off % kBeatBytes != 0) return refuse(l, "param_off alignment");
+    if (rec.tile_off % kBeatBytes != 0) return refuse(l, "tile_off alignment");
+    if (uint64_t(rec.param_off) + kParamBlockBytes > header.weight_bytes)
+      return refuse(l, "parameter block past the image");
+    if (uint64_t(rec.tile_off) + tile_bytes > header.weight_bytes) return refuse(l, "tiles past the image");
+
     // Regions sized for MaxSamples samples
     uint64_t t_out = out_steps(unsigned(steps), rec.stride);
     uint64_t dw_steps = steps <= cfg.acc_depth ? steps : 2 * uint64_t(cfg.acc_depth);
@@ -145,6 +157,20 @@ VerifyOutcome program_check(uint64_t model_addr, const BuildCfg& cfg) {
     outcome.reason = "CRC";
   }
   return outcome;
+}
+
+// Raw bytes are kept, so reserved bits set on purpose stay set
+void model_seal(uint64_t model_addr) {
+  uint8_t bytes[kModelImageBytes];
+  dram_read(model_addr, bytes, sizeof(bytes));
+  unsigned layers = std::min<unsigned>(bytes[4], kMaxLayers);
+  std::vector<uint8_t> program(bytes + kModelLayerOffset, bytes + kModelLayerOffset + 32 * layers);
+  program.insert(program.end(), bytes + kModelQualOffset, bytes + kModelQualOffset + 256);
+  ModelImage image = model_read(model_addr);
+  uint32_t crcs[2] = {crc32(program.data(), program.size()),
+                      weight_crc(image.header.weight_addr, image.header.weight_bytes)};
+  for (unsigned i = 0; i < 8; ++i) bytes[8 + i] = uint8_t(crcs[i / 4] >> (8 * (i % 4)));
+  dram_write(model_addr, bytes, sizeof(bytes));
 }
 
 }  // namespace cgn

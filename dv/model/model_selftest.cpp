@@ -386,7 +386,7 @@ void test_builders() {
   const uint64_t weight_addr = 0x20000000;
   const uint64_t sample_addr = 0x30000000;
   for (const BuildCfg& cfg : configs) {
-    for (int kind = 0; kind <= 10; ++kind) {
+    for (int kind = 0; kind <= 12; ++kind) {
       std::string name = "kind " + std::to_string(kind) + " A " + std::to_string(cfg.array_dim) +
                          " spad " + std::to_string(cfg.spad_bytes >> 10) + " KiB";
       dram_clear();
@@ -405,7 +405,19 @@ void test_builders() {
       VerifyOutcome verify = program_check(model_addr, cfg);
       expect_eq(verify.result, kind == 8 ? kLoadProgram : kLoadOk,
                 name + " VERIFY result (" + verify.reason + ")");
-      if (kind == 8) continue;
+
+      // Kind 8 breaks the stride rule and no other
+      if (kind == 8) {
+        expect(verify.reason == "DWPW pointwise shape", name + " refused for its stride (" + verify.reason + ")");
+        ModelImage strided = model_read(model_addr);
+        for (Layer& layer : strided.layers) {
+          if (layer.op == kOpDwpw) layer.stride = 1;
+        }
+        model_write(model_addr, strided);
+        VerifyOutcome restored = program_check(model_addr, cfg);
+        expect_eq(restored.result, kLoadOk, name + " at stride 1 (" + restored.reason + ")");
+        continue;
+      }
 
       ModelImage image = model_read(model_addr);
       unsigned product = 1;
@@ -604,8 +616,6 @@ VerifyOutcome overlap_case(const BuildCfg& cfg, Layer middle, uint32_t l0_in, ui
   ModelImage image;
   image.header.array_dim = cfg.array_dim;
   image.header.weight_addr = 0x20000000;
-  image.header.weight_bytes = 0;
-  image.header.weight_crc = crc32(nullptr, 0);
   Layer first = test_layer(kOpConv, 1, 3, l0_stride, 0);
   first.in_base = l0_in;
   first.out_base = l0_out;
@@ -613,7 +623,16 @@ VerifyOutcome overlap_case(const BuildCfg& cfg, Layer middle, uint32_t l0_in, ui
   last.in_base = middle.out_base;
   last.out_base = final_out;
   image.layers = {first, middle, last};
+
+  // Every layer shares one parameter block and one tile area at offset 0
+  uint64_t bytes = kParamBlockBytes;
+  for (const Layer& layer : image.layers) {
+    TileMap map = tile_map(layer, cfg.array_dim);
+    bytes = std::max<uint64_t>(bytes, uint64_t(map.out_groups) * map.row_groups * cfg.array_dim * cfg.array_dim);
+  }
+  image.header.weight_bytes = uint32_t(bytes);
   model_write(model_addr, image);
+  model_seal(model_addr);
   return program_check(model_addr, cfg);
 }
 
@@ -731,6 +750,179 @@ void test_verify_regions() {
 }
 
 // -----------------------------------------------------------------------------
+// VERIFY bounds of the weight image
+// -----------------------------------------------------------------------------
+struct BoundsLayer {
+  Layer layer;
+  unsigned out_groups;
+  unsigned row_groups;
+};
+
+// One layer of each row-group case after a stride-6 stem (854 steps). The channel counts
+// give P = 2 at both array sizes, so a dilated layer of kernel 4 has 4 row groups against 2
+// by the undilated rule.
+std::vector<BoundsLayer> bounds_layers(unsigned a) {
+  const unsigned narrow = a / 2 - 1;
+  const unsigned wide = 3 * a / 2;
+  std::vector<BoundsLayer> layers;
+  Layer layer = test_layer(kOpConv, 1, narrow, 6, 0);
+  layer.kernel = 15;
+  layer.pad = 7;
+  layers.push_back({layer, 1, 1});
+  layer = test_layer(kOpConv, narrow, wide, 1, 0);
+  layer.kernel = 5;
+  layer.pad = 2;
+  layers.push_back({layer, 2, 3});
+  layer = test_layer(kOpConv, wide, narrow, 1, 0);
+  layer.kernel = 3;
+  layer.pad = 1;
+  layers.push_back({layer, 1, 6});
+  layer = test_layer(kOpConv, narrow, kNumClasses, 1, 0);
+  layer.kernel = 4;
+  layer.dilation = 3;
+  layer.pad = 4;
+  layers.push_back({layer, 1, 4});
+
+  // Regions in two ping-pong areas
+  uint32_t second = uint32_t((854 * narrow + a - 1) / a * a);
+  for (size_t l = 0; l < layers.size(); ++l) {
+    layers[l].layer.in_base = l % 2 ? 0 : second;
+    layers[l].layer.out_base = l % 2 ? second : 0;
+  }
+  layers[0].layer.in_base = 0;
+  return layers;
+}
+
+// Parameter blocks first, then the tiles of each layer in turn, so the final layer's tiles
+// end the image
+ModelImage bounds_image(const std::vector<BoundsLayer>& layers, unsigned a) {
+  ModelImage image;
+  image.header.array_dim = a;
+  image.header.weight_addr = 0x20000000;
+  uint64_t cursor = uint64_t(kParamBlockBytes) * layers.size();
+  for (size_t l = 0; l < layers.size(); ++l) {
+    Layer layer = layers[l].layer;
+    layer.param_off = uint32_t(kParamBlockBytes * l);
+    layer.tile_off = uint32_t(cursor);
+    cursor += uint64_t(layers[l].out_groups) * layers[l].row_groups * a * a;
+    image.layers.push_back(layer);
+  }
+  image.header.weight_bytes = uint32_t(cursor);
+  return image;
+}
+
+void test_verify_bounds() {
+  const BuildCfg configs[2] = {{64, 1u << 20, 16, 512}, {16, 1u << 16, 2, 512}};
+  const uint64_t model_addr = 0x10000000;
+  const uint64_t top = 1ull << 40;
+  for (const BuildCfg& cfg : configs) {
+    const unsigned a = cfg.array_dim;
+    const std::string name = " (A " + std::to_string(a) + ")";
+    const std::vector<BoundsLayer> layers = bounds_layers(a);
+    const ModelImage base = bounds_image(layers, a);
+    const uint32_t end = base.header.weight_bytes;
+    dram_clear();
+
+    auto check = [&](ModelImage image, int result, const char* reason, int layer, const std::string& what) {
+      model_write(model_addr, image);
+      model_seal(model_addr);
+      VerifyOutcome outcome = program_check(model_addr, cfg);
+      expect_eq(outcome.result, result, what + name + " (" + outcome.reason + ")");
+      if (result == kLoadProgram) {
+        expect(outcome.reason == reason && outcome.layer == layer,
+               what + name + " reason " + outcome.reason + " in layer " + std::to_string(outcome.layer));
+      }
+    };
+
+    check(base, kLoadOk, "", -1, "tiles of the final layer end the image");
+
+    // Tiles of each row-group case, at the image end and one beat past it
+    for (size_t l = 0; l < layers.size(); ++l) {
+      const uint32_t tiles = layers[l].out_groups * layers[l].row_groups * a * a;
+      const std::string group = " of layer " + std::to_string(l) + ", " + std::to_string(layers[l].out_groups) +
+                                " x " + std::to_string(layers[l].row_groups) + " tiles";
+      TileMap map = tile_map(layers[l].layer, a);
+      expect(map.out_groups == layers[l].out_groups && map.row_groups == layers[l].row_groups,
+             "tile map" + group + name);
+      ModelImage image = base;
+      image.layers[l].tile_off = end - tiles;
+      check(image, kLoadOk, "", -1, "tiles at the image end" + group);
+      image.layers[l].tile_off = end - tiles + kBeatBytes;
+      check(image, kLoadProgram, "tiles past the image", int(l), "tiles one beat past the image end" + group);
+    }
+    ModelImage image = base;
+    image.header.weight_bytes = end - kBeatBytes;
+    check(image, kLoadProgram, "tiles past the image", 3, "weight_bytes one beat short of the final tiles");
+    image = base;
+    image.layers[1].tile_off = 0xFFFFFFE0u;
+    check(image, kLoadProgram, "tiles past the image", 1, "tile_off at the top of its range");
+
+    // Parameter block at the image end and one beat past it
+    image = base;
+    image.layers[2].param_off = end - kParamBlockBytes;
+    check(image, kLoadOk, "", -1, "parameter block at the image end");
+    image.layers[2].param_off += kBeatBytes;
+    check(image, kLoadProgram, "parameter block past the image", 2, "parameter block one beat past the image end");
+    image.layers[2].param_off = 0xFFFFFFE0u;
+    check(image, kLoadProgram, "parameter block past the image", 2, "param_off at the top of its range");
+
+    // Offsets off the 32-byte grid, inside the image
+    const struct {
+      const char* what;
+      unsigned layer;
+      unsigned param_step;
+      unsigned tile_step;
+      const char* reason;
+    } steps[] = {
+        {"param_off one beat up", 1, 32, 0, ""},
+        {"param_off 16 bytes up", 1, 16, 0, "param_off alignment"},
+        {"param_off one byte up", 1, 1, 0, "param_off alignment"},
+        {"tile_off one beat up", 0, 0, 32, ""},
+        {"tile_off 16 bytes up", 0, 0, 16, "tile_off alignment"},
+        {"tile_off 8 bytes up", 2, 0, 8, "tile_off alignment"},
+    };
+    for (const auto& step : steps) {
+      image = base;
+      image.layers[step.layer].param_off += step.param_step;
+      image.layers[step.layer].tile_off += step.tile_step;
+      check(image, step.reason[0] ? kLoadProgram : kLoadOk, step.reason, int(step.layer), step.what);
+    }
+
+    // The image against the top of the 40-bit address space
+    image = base;
+    image.header.weight_addr = top - end;
+    check(image, kLoadOk, "", -1, "image ending at 2^40");
+    image.header.weight_addr += kBeatBytes;
+    check(image, kLoadProgram, "image past 2^40", 0, "image one beat past 2^40");
+    image.header.weight_addr = top - kBeatBytes;
+    check(image, kLoadProgram, "image past 2^40", 0, "image starting in the last beat below 2^40");
+    image = base;
+    image.header.weight_addr = top - end - kBeatBytes;
+    image.header.weight_bytes = end + kBeatBytes;
+    check(image, kLoadOk, "", -1, "image one beat longer ending at 2^40");
+    image.header.weight_bytes += kBeatBytes;
+    check(image, kLoadProgram, "image past 2^40", 0, "image two beats longer past 2^40");
+
+    // The first broken layer is reported, and a broken rule outranks a weight CRC that differs
+    image = base;
+    image.layers[3].tile_off = end;
+    image.layers[1].param_off = end;
+    check(image, kLoadProgram, "parameter block past the image", 1, "layers 1 and 3 past the image end");
+    image = base;
+    image.layers[0].tile_off = end;
+    model_write(model_addr, image);
+    model_seal(model_addr);
+    dram_write32(model_addr + 12, dram_read32(model_addr + 12) ^ 1u);
+    expect_eq(program_check(model_addr, cfg).result, kLoadProgram, "tiles past the image and weight CRC differ" + name);
+    image = base;
+    model_write(model_addr, image);
+    model_seal(model_addr);
+    dram_write32(model_addr + 12, dram_read32(model_addr + 12) ^ 1u);
+    expect_eq(program_check(model_addr, cfg).result, kLoadCrc, "weight CRC differs within the bounds" + name);
+  }
+}
+
+// -----------------------------------------------------------------------------
 // Dump of generated chunks for the NumPy checks
 // -----------------------------------------------------------------------------
 int dump_chunks(const std::string& dir, unsigned count, int only_kind, int only_beam) {
@@ -777,6 +969,7 @@ int main(int argc, char** argv) {
   test_decoder();
   test_verify();
   test_verify_regions();
+  test_verify_bounds();
   test_builders();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed == 0 ? 0 : 1;
