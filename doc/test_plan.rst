@@ -137,6 +137,7 @@ Test                    Build            Scope
 ``b2b_stage``           small            Long and short chunks back to back on DWPW and residual layers, so the
                                          next chunk's INT8 input is written beside busy scratchpad streams
 ``tie_order``           small            Equal scores in the decoder queue on the saturating tie head (kind 12)
+``weight_bounds``       small            Weight images at and one beat past each bound of VERIFY (section 4.4)
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -314,6 +315,16 @@ Test                  Stimulus and expected result
                       and kind 0 (one layer). Copies of the kind 10 image with 0 and MaxLayers + 1 layers must
                       end VERIFY with PROGRAM and refuse ACTIVATE. The test also runs on the default build, but
                       it is left out of the ``top`` target there because of its run time.
+``weight_bounds``     Copies of a kind 7 image, with both CRCs rewritten after each edit. Two copies must verify
+                      and run two chunks each that match the model. In the first, every offset is an odd
+                      multiple of 32, the final layer's parameter block is placed last and ends the image, and
+                      the image ends at 2^40. In the second, the final layer's tiles end the image. Images one
+                      beat past 2^40, with param_off or tile_off 16 bytes off the 32-byte grid, with the final
+                      parameter block one beat past the image end, and with weight_bytes one beat short of the
+                      final tiles must end VERIFY with PROGRAM, leave the slot unverified and read nothing
+                      outside the 1,312-byte model image. The tiles of a narrow CONV layer as stored, the same
+                      layer at dilation 2 and the widest layer at or above ArrayDim channels are each moved to
+                      end the image, which must pass VERIFY, and then one beat further, which must end PROGRAM.
 ``meet``              Each trial holds the write response of one completion until a set cycle and takes a W1C of
                       COMPLETION some cycles before or after it, with only COMPLETION enabled. irq_o follows the
                       flag, so a W1C that comes d cycles after the event leaves irq_o high for exactly d cycles,
@@ -387,10 +398,13 @@ watch, because it may still be running.
 2.3 Test networks
 -----------------
 
-The networks are written by the model's builder, called as ``cgn_net_build`` with a kind. Every builder kind gives
-a program that VERIFY accepts, except kind 8. Kinds 0 to 4, 7, 10 and 11 have random weights calibrated layer by
-layer on the kind's calibration chunk, a random-walk chunk (pattern 0) of 1,200 samples, 700 for kind 2, or fewer
-when the slot's limit is lower. They give near-uniform outputs. The kinds are given in the following table.
+The networks are written by the model's builder, called as ``cgn_net_build`` with a kind. Every builder kind gives a
+program that VERIFY accepts, except kind 8, which breaks only the DWPW stride rule. Parameter blocks are placed on
+32-byte offsets and tiles on offsets of A x A bytes, and the final layer's tiles end the image. The model self-test
+builds every kind at both array sizes and checks that VERIFY accepts it, kind 8 after its stride is set back to 1.
+Kinds 0 to 4, 7, 10 and 11 have random weights calibrated layer by layer on the kind's calibration chunk, a
+random-walk chunk (pattern 0) of 1,200 samples, 700 for kind 2, or fewer when the slot's limit is lower. They give
+near-uniform outputs. The kinds are given in the following table.
 
 =====  ==========================================================================================================
 Kind   Network
@@ -688,6 +702,12 @@ A broken rule with a CRC that differs ends PROGRAM   ``mtab``,                  
                                                      ``model_selftest``
 Depthwise region over the residual region ends     ``mtab``,                    none
 PROGRAM                                              ``model_selftest``
+param_off or tile_off off the 32-byte grid ends      ``weight_bounds``,           none
+PROGRAM                                              ``model_selftest``
+Parameter block or tiles past weight_bytes end       ``weight_bounds``,           none
+PROGRAM, ending at weight_bytes passes               ``model_selftest``
+Weight image past 2^40 ends PROGRAM, ending at       ``weight_bounds``,           none
+2^40 passes                                          ``model_selftest``
 Chunks in the ring dispatch after RETIRE with SLOT   ``retire_queued``,           ``cp_cmd_status_slot``
                                                      ``slot_churn``
 Model VERIFY rules agree with sections 7.2 and 7.3   review, ``model_selftest``   none
@@ -701,8 +721,17 @@ mutated images of both array sizes and every builder kind. The reading left thre
 not settle. A final layer with residual set now gives PROGRAM by the residual width rule, and a depthwise region
 that overlaps the residual region of its own layer gives PROGRAM, because the depthwise writes would overwrite the
 residual input before it is read (``mtab`` and ``model_selftest`` cases at one word of overlap and at touching
-ends). param_off and tile_off are still not bounded by weight_bytes, so a program can point its parameters or tiles
-outside the image that the weight CRC covers.
+ends).
+
+The model also checks the weight image bounds of section 7.3 in record order, after the residual width rule and
+ahead of the regions: the image end against 2^40 with the header, then for each layer the alignment of param_off and
+tile_off, its parameter block and its tiles. The tile bytes are G_out x G_row x A x A with the row groups of section
+7.4, and the sums are taken in 64 bits, so an offset near 2^32 cannot wrap into the image. The self-test builds a
+four-layer program at both array sizes with one layer of each row-group case. Its dilated layer, of kernel 4 with
+one input channel fewer than half of ArrayDim, has four row groups where the undilated rule would give two. Each
+layer's tiles pass when they end at weight_bytes and give PROGRAM one beat further, and the same holds for a
+parameter block and for an image that ends at 2^40. Offsets 1, 8 and 16 bytes off the grid give PROGRAM, and offsets
+one beat up pass. The ``mtab`` testbench has no case of these three rules.
 
 4.5 DMA and AXI
 ---------------
@@ -1007,7 +1036,10 @@ Aborted LOAD or VERIFY reads one burst at most, no stale data 7.1        ``abort
                                                                          model)
 RETIRE gives EMPTY when the references reach zero             7.1        ``retire_busy``, ``retire_queued``      yes
 VERIFY rules, PROGRAM ahead of CRC                            7.3        ``mtab``, ``dw_stride_reject``          yes
-VERIFY that ends PROGRAM reads no weights                     7.3        ``abort_reload``                        added
+VERIFY that ends PROGRAM reads no weights                     7.3        ``abort_reload``, ``weight_bounds``     added
+Weight image ends at or below 2^40                            7.3        ``weight_bounds``                       added
+param_off and tile_off are multiples of 32                    7.3        ``weight_bounds``                       added
+Parameter blocks and tiles lie within the weight image        7.3, 7.4   ``weight_bounds``                       added
 Sample limit computed by VERIFY                               6.1, 7.3   ``reject``, ``ring_place``              yes
 Program of MaxLayers layers runs                              7.2        ``max_layers``                          added
 Data path numbers of sections 8.2 to 8.4                      8          every test (model, NumPy)               yes
@@ -1025,7 +1057,7 @@ SQ_TAIL write and a fetch in one cycle                        11         ``soak`
 Slot commands written back to back are each carried out       11         ``reg_port``                            added
 ============================================================  =========  ======================================  =======
 
-Of the 91 rules, 66 were checked at the top level before the audit, 21 were added for it and 4 are checked by a
+Of the 94 rules, 66 were checked at the top level before the audit, 24 were added for it and 4 are checked by a
 unit testbench only. These four cannot be observed at the ports with a determinate outcome. The read priority and
 the order of a completion write ahead of result writes are choices between requests that wait inside cgn_dma, and
 the AXI master commits to an address in the cycle its valid rises, so a test sees such a choice only if both

@@ -25,6 +25,11 @@ import "DPI-C" function void cgn_dram_write32(
   input int unsigned data
 );
 import "DPI-C" function int unsigned cgn_dram_read32(input longint addr);
+import "DPI-C" function void cgn_dram_copy(
+  input longint from,
+  input longint to,
+  input longint bytes
+);
 
 // -----------------------------------------------------------------------------
 // Scenario builders
@@ -70,6 +75,10 @@ import "DPI-C" function int cgn_program_check(
   input int spad_bytes,
   input int raw_areas
 );
+
+// Rewrites the program CRC and the weight CRC of the image at model_addr from the bytes in
+// DRAM, so an edited header or record breaks no CRC
+import "DPI-C" function void cgn_model_seal(input longint model_addr);
 
 // Sample patterns: 0 random walk, 1 all equal, 2 two values, 3 full scale 0/65535, 4 uniform
 import "DPI-C" function void cgn_samples_build(

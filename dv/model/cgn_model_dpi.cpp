@@ -7,6 +7,7 @@
 #include <cstring>
 #include <map>
 #include <memory>
+#include <vector>
 
 #include "cgn_model.h"
 #include "svdpi.h"
@@ -69,6 +70,12 @@ void cgn_dram_write_beat(long long addr, const svBitVecVal* data, unsigned int s
 
 void cgn_dram_write32(long long addr, unsigned int data) { cgn::dram_write32(uint64_t(addr), data); }
 
+void cgn_dram_copy(long long from, long long to, long long bytes) {
+  std::vector<uint8_t> data(size_t(bytes > 0 ? bytes : 0));
+  cgn::dram_read(uint64_t(from), data.data(), data.size());
+  cgn::dram_write(uint64_t(to), data.data(), data.size());
+}
+
 unsigned int cgn_dram_read32(long long addr) { return cgn::dram_read32(uint64_t(addr)); }
 
 int cgn_net_build(unsigned int seed, int kind, long long model_addr, long long weight_addr,
@@ -93,6 +100,8 @@ int cgn_program_check(long long model_addr, int array_dim, int spad_bytes, int r
   }
   return outcome.result;
 }
+
+void cgn_model_seal(long long model_addr) { cgn::model_seal(uint64_t(model_addr)); }
 
 void cgn_samples_build(unsigned int seed, int pattern, int n, long long addr) {
   cgn::samples_build(seed, pattern, unsigned(n), uint64_t(addr));

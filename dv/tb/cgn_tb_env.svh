@@ -302,6 +302,7 @@ class cgn_tb_env;
       "meet":        test_meet();
       "b2b_stage":   test_b2b_stage();
       "tie_order":   test_tie_order();
+      "weight_bounds": test_weight_bounds();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();

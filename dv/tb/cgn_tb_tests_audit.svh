@@ -1001,3 +1001,226 @@ task automatic test_max_layers();
   end
   final_checks();
 endtask
+
+// -----------------------------------------------------------------------------
+// weight_bounds
+// -----------------------------------------------------------------------------
+localparam longint unsigned DramTop = 64'h100_0000_0000;
+
+function cgn_model_hdr_t bounds_header(int unsigned image);
+  bit [255:0] beat;
+  cgn_dram_read_beat(model_addr(image), beat);
+  return cgn_model_hdr_t'(beat);
+endfunction
+
+function void bounds_write_header(int unsigned image, cgn_model_hdr_t header);
+  cgn_dram_write_beat(model_addr(image), 256'(header), '1);
+endfunction
+
+function void bounds_write_layer(int unsigned image, int unsigned index, cgn_layer_t layer);
+  cgn_dram_write_beat(model_addr(image) + 64'(ModelLayerOffset) + 64'(32 * index), 256'(layer), '1);
+endfunction
+
+function longint unsigned bounds_tile_bytes(cgn_layer_t layer);
+  int unsigned out_groups = (32'(layer.cout) + cfg.ArrayDim - 1) / cfg.ArrayDim;
+  return 64'(out_groups * row_groups(layer) * cfg.ArrayDim * cfg.ArrayDim);
+endfunction
+
+// Copies the model image from one image number to another, with every offset moved up one beat
+function void bounds_shifted_copy(int unsigned from, int unsigned to);
+  cgn_model_hdr_t header = bounds_header(from);
+  cgn_layer_t     layer;
+  cgn_dram_copy(model_addr(from), model_addr(to), 64'(ModelImageBytes));
+  for (int unsigned l = 0; l < 32'(header.layers); l++) begin
+    layer           = program_layer(from, l);
+    layer.param_off = layer.param_off + 32'(BeatBytes);
+    layer.tile_off  = layer.tile_off + 32'(BeatBytes);
+    bounds_write_layer(to, l, layer);
+  end
+endfunction
+
+// LOAD and VERIFY on slot 1 with both CRCs rewritten after the edit, then ERASE
+task automatic bounds_verify(int unsigned image, cgn_load_result_e expected, string what);
+  cgn_load_result_e        result;
+  logic             [31:0] data;
+  longint unsigned         started;
+  int                      model_result;
+  cgn_model_seal(model_addr(image));
+  model_result = cgn_program_check(model_addr(image), cfg.ArrayDim, cfg.SpadBytes, cfg.RawAreas);
+  tb_check(model_result == int'(expected), $sformatf("model expects VERIFY of %s to end %0d, not %s", what,
+                                                     model_result, expected.name()));
+  host.start_load(1, model_addr(image));
+  host.wait_load(1, result);
+  tb_check(result == LoadResultOk, $sformatf("LOAD of %s ended %s", what, result.name()));
+  started = vif.cycle;
+  host.expect_slot_cmd(SlotCmdVerify, 1, CmdResultOk);
+  host.wait_load(1, result);
+  tb_check(result == expected, $sformatf("VERIFY of %s ended %s, expected %s", what, result.name(),
+                                         expected.name()));
+  host.slot_status(1, data);
+  tb_check(data[1:0] == SlotLoading && data[2] == (expected == LoadResultOk), $sformatf(
+           "slot 1 state %0d verified %0d after VERIFY of %s", data[1:0], data[2], what));
+  if (expected == LoadResultProgram) begin
+    tb_check(audit_load_reads_outside(started, model_addr(image), 64'(ModelImageBytes)) == 0,
+             $sformatf("VERIFY of %s ended %s and read the weight image", what, result.name()));
+  end
+  host.expect_slot_cmd(SlotCmdErase, 1, CmdResultOk);
+endtask
+
+// Moves one layer's tiles to the end of the image, then one beat past it
+task automatic bounds_tiles(cgn_layer_t layer, int unsigned index, longint unsigned weight_bytes,
+                            string what);
+  longint unsigned tiles = bounds_tile_bytes(layer);
+  tb_info($sformatf("layer %0d, %s: %0d row groups, %0d tile bytes", index, what, row_groups(layer), tiles));
+  cgn_dram_copy(model_addr(4), model_addr(7), 64'(ModelImageBytes));
+  layer.tile_off = 32'(weight_bytes - tiles);
+  bounds_write_layer(7, index, layer);
+  bounds_verify(7, LoadResultOk, $sformatf("tiles of layer %0d (%s) at the image end", index, what));
+  layer.tile_off = layer.tile_off + 32'(BeatBytes);
+  bounds_write_layer(7, index, layer);
+  bounds_verify(7, LoadResultProgram, $sformatf("tiles of layer %0d (%s) one beat past the image end",
+                                                index, what));
+endtask
+
+task automatic test_weight_bounds();
+  cgn_model_hdr_t  base;
+  cgn_model_hdr_t  header;
+  cgn_layer_t      layer;
+  cgn_layer_t      last_layer;
+  cgn_tb_chunk     chunk;
+  longint unsigned bytes;
+  longint unsigned top;
+  int unsigned     last;
+  int              narrow = -1;
+  int              wide = -1;
+  bit              odd_beats = 1;
+
+  edge_watchdog(8000000, "weight_bounds");
+  start();
+  dram.log_enable = 1;
+  if (!audit_image(4, 7, seed)) begin
+    tb_fail("narrow DWPW network does not fit this configuration");
+    return;
+  end
+  base       = bounds_header(4);
+  bytes      = longint'(base.weight_bytes);
+  last       = 32'(base.layers) - 1;
+  last_layer = program_layer(4, last);
+
+  // Image 5 ends at 2^40, offsets are odd multiples of a beat, and the final layer's
+  // parameter block is a copy placed at the end
+  top = DramTop - (64'(BeatBytes) + bytes + 64'(ParamBlockBytes));
+  cgn_dram_write_beat(top, '0, '1);
+  cgn_dram_copy(weight_addr(4), top + 64'(BeatBytes), bytes);
+  cgn_dram_copy(weight_addr(4) + longint'(last_layer.param_off), top + 64'(BeatBytes) + bytes,
+                64'(ParamBlockBytes));
+  bounds_shifted_copy(4, 5);
+  layer           = program_layer(5, last);
+  layer.param_off = 32'(64'(BeatBytes) + bytes);
+  bounds_write_layer(5, last, layer);
+  header              = base;
+  header.weight_addr  = top;
+  header.weight_bytes = 32'(64'(BeatBytes) + bytes + 64'(ParamBlockBytes));
+  bounds_write_header(5, header);
+  cgn_model_seal(model_addr(5));
+  for (int unsigned l = 0; l <= last; l++) begin
+    layer = program_layer(5, l);
+    odd_beats &= (layer.param_off % 64 == 32) && (layer.tile_off % 64 == 32);
+  end
+  tb_check(odd_beats, "image 5 has an offset that is a multiple of two beats");
+  tb_check(longint'(header.weight_addr) + longint'(header.weight_bytes) == DramTop,
+           "image 5 does not end at 2^40");
+  tb_check(longint'(program_layer(5, last).param_off) + 64'(ParamBlockBytes) == longint'(header.weight_bytes),
+           "final parameter block of image 5 does not end the image");
+  tb_check(cgn_program_check(model_addr(5), cfg.ArrayDim, cfg.SpadBytes, cfg.RawAreas) == int'(LoadResultOk),
+           "model refuses image 5");
+  weight_area_moved[0] = top;
+  host.bring_up(0, model_addr(5));
+  sb.slot_loaded(0, model_addr(5));
+
+  // Image 6 keeps the builder's order, so the final layer's tiles end the image
+  cgn_dram_write_beat(weight_addr(6), '0, '1);
+  cgn_dram_copy(weight_addr(4), weight_addr(6) + 64'(BeatBytes), bytes);
+  bounds_shifted_copy(4, 6);
+  header              = base;
+  header.weight_addr  = weight_addr(6);
+  header.weight_bytes = 32'(64'(BeatBytes) + bytes);
+  bounds_write_header(6, header);
+  cgn_model_seal(model_addr(6));
+  layer = program_layer(6, last);
+  tb_check(longint'(layer.tile_off) + bounds_tile_bytes(layer) == longint'(header.weight_bytes),
+           "final tiles of image 6 do not end the image");
+  weight_area_moved[2] = weight_addr(6);
+  host.bring_up(2, model_addr(6));
+  sb.slot_loaded(2, model_addr(6));
+
+  // Chunks on both images at the bounds
+  submit(make_desc(0, max_samples(0), 0), chunk);
+  submit(make_desc(2, max_samples(2), 4), chunk);
+  submit(make_desc(0, 700, 2), chunk);
+  submit(make_desc(2, 1500, 0), chunk);
+  drain();
+  tb_check(sb.status_count[StatusOk] == 4, $sformatf("%0d of 4 chunks on the images at the bounds completed OK",
+                                                     sb.status_count[StatusOk]));
+
+  // One beat past 2^40
+  cgn_dram_copy(model_addr(4), model_addr(7), 64'(ModelImageBytes));
+  header             = base;
+  header.weight_addr = DramTop - bytes + 64'(BeatBytes);
+  cgn_dram_copy(weight_addr(4), longint'(header.weight_addr), bytes);
+  bounds_write_header(7, header);
+  bounds_verify(7, LoadResultProgram, "an image one beat past 2^40");
+
+  // Offsets off the beat grid, still inside the image
+  cgn_dram_copy(model_addr(4), model_addr(7), 64'(ModelImageBytes));
+  layer           = program_layer(4, 1);
+  layer.param_off = layer.param_off + 16;
+  bounds_write_layer(7, 1, layer);
+  bounds_verify(7, LoadResultProgram, "param_off 16 bytes off the beat grid");
+  cgn_dram_copy(model_addr(4), model_addr(7), 64'(ModelImageBytes));
+  layer          = program_layer(4, 0);
+  layer.tile_off = layer.tile_off + 16;
+  bounds_write_layer(7, 0, layer);
+  bounds_verify(7, LoadResultProgram, "tile_off 16 bytes off the beat grid");
+
+  // Final parameter block at the image end, then one beat past it
+  cgn_dram_copy(model_addr(4), model_addr(7), 64'(ModelImageBytes));
+  layer           = last_layer;
+  layer.param_off = 32'(bytes - 64'(ParamBlockBytes));
+  bounds_write_layer(7, last, layer);
+  bounds_verify(7, LoadResultOk, "the final parameter block at the image end");
+  layer.param_off = layer.param_off + 32'(BeatBytes);
+  bounds_write_layer(7, last, layer);
+  bounds_verify(7, LoadResultProgram, "the final parameter block one beat past the image end");
+
+  // weight_bytes one beat short of the final tiles
+  cgn_dram_copy(model_addr(4), model_addr(7), 64'(ModelImageBytes));
+  header              = base;
+  header.weight_bytes = 32'(bytes - 64'(BeatBytes));
+  bounds_write_header(7, header);
+  bounds_verify(7, LoadResultProgram, "weight_bytes one beat short of the final tiles");
+
+  // Tiles of each row-group case: a narrow CONV layer as stored and dilated, and a wide layer
+  for (int unsigned l = 0; l <= last; l++) begin
+    layer = program_layer(4, l);
+    if (layer.op == OpConv && 32'(layer.cin) < cfg.ArrayDim && layer.kernel > 1 &&
+        (narrow < 0 || row_groups(layer) > row_groups(program_layer(4, narrow)))) begin
+      narrow = l;
+    end
+    if (32'(layer.cin) >= cfg.ArrayDim &&
+        (wide < 0 || bounds_tile_bytes(layer) > bounds_tile_bytes(program_layer(4, wide)))) begin
+      wide = l;
+    end
+  end
+  if (narrow < 0 || wide < 0) begin
+    tb_fail($sformatf("no layer for a row-group case (narrow %0d, wide %0d)", narrow, wide));
+  end else begin
+    layer = program_layer(4, narrow);
+    bounds_tiles(layer, narrow, bytes, "cin below ArrayDim, dilation 1");
+    layer.dilation = 2;
+    bounds_tiles(layer, narrow, bytes, "cin below ArrayDim, dilation 2");
+    bounds_tiles(program_layer(4, wide), wide, bytes, "cin at or above ArrayDim");
+  end
+  final_checks();
+  weight_area_moved.delete();
+endtask
