@@ -137,6 +137,16 @@ Test                    Build            Scope
 ``b2b_stage``           small            Long and short chunks back to back on DWPW and residual layers, so the
                                          next chunk's INT8 input is written beside busy scratchpad streams
 ``tie_order``           small            Equal scores in the decoder queue on the saturating tie head (kind 12)
+``bus_fields``          small            Fields of BUS completions whose samples were read, and no result
+                                         write for a chunk that fails before its lane
+``halt_fetch``          small            A descriptor read waiting at AR when a completion write fails,
+                                         CQ_ERR_INDEX after the halt
+``reverify``            small            LOAD reads, a repeated VERIFY that fails, SLOT_DONE after CRC and
+                                         PROGRAM
+``array_counters``      small            STRIDED and PW counters against the vectors of each program, weight
+                                         and parameter read IDs
+``ring_unset``          small            Rings of size 0, and STATUS.IDLE and ring writes during a LOAD and a
+                                         VERIFY with ENABLE clear
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -353,6 +363,43 @@ Test                  Stimulus and expected result
                       and 32 on the tie head (kind 12). Every chunk must complete OK and match the model, and at
                       least one frame must have its best log-probability shared by two classes. The chunks count
                       in the float64 check of section 2.4 like any other.
+``bus_fields``        Slot 1 holds the narrow DWPW chain (kind 7). One beat fails, with SLVERR and then DECERR,
+                      of the final layer's last tile or its parameters (chunks of slot 1), or of the moves or
+                      the bases of a chunk of slot 0, each chunk between two chunks of slot 0, first at MAD
+                      floor 1 and then at 20,000. The BUS entry read from the ring must carry the median, MAD,
+                      saturations and floor flag that the model gives for the chunk's samples, zero bases,
+                      frames and reserved bytes, and the result area of a chunk that failed on a tile or a
+                      parameter block must keep its guard pattern.
+``halt_fetch``        The result write responses of a chunk are held, AR is held low and a second descriptor
+                      is posted, which must show a descriptor read waiting at AR. The chunk's completion write
+                      then fails with DECERR at index 2. Once AR is released, the waiting read must be issued
+                      within 6,000 cycles, while SQ_HEAD stays at the second entry, no sample of it is read
+                      and no other completion write starts. STATUS must read HALTED without IDLE. After ENABLE
+                      goes from 0 to 1 both chunks complete in order, and CQ_ERR_INDEX must still read 2 after
+                      the retry and after a later completion.
+``reverify``          SLOT_MODEL_LO is written with bits 4:0 set, and the LOAD must read each beat of the
+                      1,312-byte image at the aligned address once and nothing else. With one weight bit
+                      flipped and a DRAM latency of 1,500 cycles, a second VERIFY of the verified slot must
+                      read verified clear and result running, refuse ACTIVATE, answer another VERIFY BUSY and
+                      raise SLOT_DONE only when it ends CRC. The slot then stays unverified, and a chunk for it
+                      completes with SLOT. With the bit restored the same image verifies again without a LOAD
+                      and runs chunks. Last, an image of MaxLayers + 1 layers must end VERIFY with PROGRAM and
+                      raise SLOT_DONE.
+``array_counters``    Slots 0 to 2 hold kinds 0, 10 and 7. For each slot the array counters are cleared, three
+                      chunks run, one of them at the slot's limit, and the counters are read once the block is
+                      idle. STRIDED_BUSY and PW_BUSY must equal the vectors of the strided and of the
+                      pointwise layers, summed over the chunks as T_out x G_out x G_row per layer (one vector
+                      per output step of every pass, Caragana-NPU Architecture, section 4.1). STRIDED_CYCLES
+                      and PW_CYCLES must lie between their busy count and the elapsed cycles and be zero
+                      exactly when the program has no such layer, and DW_WAIT must be zero without a DWPW
+                      layer. No counter may move over 3,000 idle cycles. Every read with ID 2 must lie in a
+                      layer's tiles and every read with ID 3 in a layer's parameter block.
+``ring_unset``        Straight after reset, SQ_TAIL of 0 and 1 and CQ_HEAD of 0 must be refused, because both
+                      ring sizes are 0. With ENABLE set and a descriptor at address 0, no AXI burst may start
+                      in 4,000 cycles and the ring registers must still refuse writes. With ENABLE clear, a
+                      LOAD and then a VERIFY are slowed to a DRAM latency of 1,500 cycles, and while each runs
+                      STATUS must read LOAD_BUSY without IDLE and every ring register write must be refused.
+                      Once IDLE is set the rings are taken and a chunk runs.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -921,8 +968,8 @@ SQ_TAIL or for lack of room, and an index can be posted again while its first di
 
 Each normative rule of the Interface Specification (a requirement, a refusal, a response, a limit or an ordering) is
 listed in the following table with the top-level tests that check its outcome. The status is yes when a top-level
-test checked the outcome before the audit, unit when only a unit testbench checks it, and added when the test was
-written for the audit. Rules whose outcome depends on the timing inside one unit, such as the arbitration bounds,
+test checked the outcome before the audit, unit when only a unit testbench checks it, added when the test was
+written for the audit, and traced when it was written for the requirement trace of section 5.3. Rules whose outcome depends on the timing inside one unit, such as the arbitration bounds,
 are left to the unit testbenches.
 
 ============================================================  =========  ======================================  =======
@@ -933,6 +980,7 @@ At most 16 reads and 8 writes outstanding                     2          every t
 No burst crosses 4 KiB                                        2          every test (DRAM model)                 yes
 Read responses accepted in any order across IDs               2          ``axi_stress``                          yes
 Each traffic kind uses its own ID                             2          ``soak``, ``axi_stress``                yes
+Weight, parameter and VERIFY reads on IDs 2, 3 and 4          2          ``array_counters``, ``reverify``        traced
 Read priority among the read IDs                              2          ``dma``                                 unit
 At most four model load bursts outstanding                    2          ``abort_reload``                        added
 Completion writes ahead of result writes                      2          ``dma``                                 unit
@@ -955,6 +1003,9 @@ Unused bits read as zero and are ignored                      4.2        ``reg_m
 SQ_SIZE write clears SQ_HEAD and SQ_TAIL                      4.2        ``ring_regs``, ``reg_race``             yes
 CQ_SIZE write clears CQ_HEAD and CQ_TAIL, phase 1             4.2        ``reg_race``, ``soak``                  yes
 SQ_TAIL and CQ_HEAD at or above the size refused              4.2        ``reject``, ``reg_map``                 yes
+SQ_TAIL and CQ_HEAD refused while their ring size is 0        4.2        ``ring_unset``                          traced
+No AXI traffic while enabled with rings of size 0             4.2, 5.1   ``ring_unset``                          traced
+LOAD reads the image once, SLOT_MODEL bits 4:0 dropped        4.2, 7.2   ``reverify``                            traced
 COMMIT makes the staged values active                         4.2        ``reject``, ``soak``                    yes
 Clearing ENABLE stops fetch and dispatch                      4.3        ``stale_fetch``, ``soak``               yes
 Dispatched chunks complete after ENABLE is cleared            4.3        ``retire_queued``                       yes
@@ -965,15 +1016,22 @@ ENABLE 0 to 1 clears HALTED, retries the same entry           4.3        ``cpl_e
 ENABLE written 1 while set keeps the halt                     4.3        ``err_timing``                          yes
 Halt with ENABLE already clear, left by one write             4.3        ``halt_busy``                           added
 Slot commands, COMMIT and doorbells while halted              4.3, 6.1   ``halt_busy``                           added
+IDLE clear, ring writes refused while a LOAD or VERIFY runs   4.1, 4.3   ``ring_unset``                          traced
+Descriptor read waiting at a halt issued, entry held          4.3        ``halt_fetch``                          traced
+STATUS.IDLE clear while halted                                4.3        ``halt_fetch``                          traced
+CQ_ERR_INDEX kept after the halt ends                         4.3        ``halt_fetch``                          traced
 Each flag set by its event and cleared by W1C                 4.4        ``event_mask``                          yes
 irq_o is the OR of the enabled flags                          4.4        ``event_mask``, ``soak``                yes
 Event and its W1C in one cycle leave the flag set             4.4, 11    ``meet``                                added
+SLOT_DONE raised by a VERIFY that ends CRC or PROGRAM         4.4        ``reverify``                            traced
 COUNTER_CLEAR bit i clears only counter i                     4.5        ``reg_map``                             yes
 Increment and clear in one cycle keep the increment           4.5, 11    ``meet``                                added
 Status, saturation and floor counters                         4.5        every test (final checks)               yes
 CMD_REFUSED counts every refused command                      4.5        ``cmd_refused``, ``slot_matrix``        yes
 CYCLES counts clock cycles                                    4.5        ``reg_port``                            added
 Array and depthwise counters                                  4.5        ``perf``                                yes
+STRIDED_BUSY and PW_BUSY count the vectors of their layers    4.5        ``array_counters``                      traced
+Array counters zero without their layers and while idle       4.5        ``array_counters``                      traced
 Fetch only while enabled, not halted, with room               5.1        ``soak``, ``stale_fetch``               yes
 SQ_HEAD advances at dispatch, entries below reusable          5.1        ``soak``                                yes
 SQ_TAIL moved back takes up to a lap of old entries           5.1        ``sq_rewind``                           added
@@ -981,6 +1039,7 @@ Completion at CQ_TAIL only while the ring has room            5.2        ``soak`
 Phase 1 after CQ_SIZE, toggled at each wrap                   5.2        ``soak``                                yes
 Completion fields, zero reserved bytes                        5.2        every test (scoreboard)                 yes
 Contents of SLOT, PARAM, DESC and BUS completions             5.2        ``reject``, ``err_timing``              yes
+BUS entry keeps median, MAD, saturations and floor flag       5.2        ``bus_fields``                          traced
 Dispatch checks in order, the first failure decides           6.1        ``reject``, ``ring_place``              yes
 Failing chunk waits for its turn in ring order                6.1        ``reject``                              yes
 Failing chunk takes no reference, reads no samples            6.1        ``halt_busy``, ``err_matrix``,          added
@@ -990,6 +1049,7 @@ Descriptor read error gives DESC at that position             6.2        ``err_t
 SLVERR and DECERR on every chunk transfer give BUS            6.2        ``bus_error``, ``err_timing``,          added
                                                                          ``err_matrix``
 No result write after an error response                       6.2        ``err_timing``, ``err_matrix``          yes
+No result write for a chunk that fails before its lane        6.2, 6.3   ``bus_fields``                          traced
 LOAD or VERIFY error leaves LOADING, result BUS               6.2, 7.1   ``slot_matrix``, ``err_matrix``         yes
 Result layout, zero pad, moves clear from frames on           6.3        every test (model)                      yes
 Bytes past the written beats untouched                        6.3        ``all_blank``, ``soak``                 yes
@@ -1002,6 +1062,7 @@ ACTIVATE, RETIRE and ERASE never wait for a LOAD              7.1        ``slot_
 A VALID or RETIRING slot is never written                     7.1        ``slot_churn``                          yes
 VERIFY refused after a failed LOAD                            7.1        ``slot_cmds``                           yes
 A failed VERIFY can be repeated                               7.1        ``slot_matrix``, ``err_matrix``         yes
+VERIFY clears verified, a failed VERIFY leaves it clear       7.1        ``reverify``, ``slot_cmds``             traced
 ERASE of a running LOAD or VERIFY, BUSY until ABORTED         7.1        ``slot_matrix``, ``axi_stress``         yes
 Aborted LOAD or VERIFY reads one burst at most, no stale data 7.1        ``abort_reload``, every test (DRAM      added
                                                                          model)
@@ -1035,6 +1096,8 @@ granted, so no result waited beside it there. ``meet`` still checks that no resu
 completion is due, and the rule is left to ``dma``. The scratchpad arbitration bounds and the depthwise engine
 timing lie inside cgn_spad and cgn_vpu.
 
+The requirement trace of section 5.3 added the 14 rules marked traced, each checked by a test written for it.
+
 5.2 Decoder Lanes Specification
 -------------------------------
 
@@ -1060,3 +1123,69 @@ Quality table index of each base                              5.3        every t
 BUS on a context error or failed write, no later request      5.4        ``trace``, ``err_matrix``               yes
 Reset drops the chunk being decoded                           4.2, 5.4   ``reset_phases``                        yes
 ============================================================  =========  ======================================  =======
+
+5.3 Requirement Trace
+---------------------
+
+Every numbered section of the Interface Specification was read again rule by rule, from the ports and types of
+``cgn_top`` and the four documents only, and each rule was traced to the tables of this plan and to the checks in
+the sources of the top-level and unit testbenches. A rule counts as checked only where a check would fail if the
+block broke the rule. Checks that the scoreboard masks, windows that accept more than one kind of traffic and checks
+taken only when a race happens to fall one way were counted as partial.
+
+The rules that were partial or unchecked before the trace are given in the following table with the test that now
+checks them.
+
+============================================================  =========  ======================================
+Rule and former coverage                                      Section    Now checked by
+============================================================  =========  ======================================
+Weight, parameter and VERIFY reads on their own IDs. The      2          ``array_counters``, ``reverify``
+windows of IDs 2, 3 and 4 each took every image of the slot.
+SQ_TAIL and CQ_HEAD at ring size 0. Never written before the  4.2        ``ring_unset``
+rings were set up.
+LOAD reads the 1,312-byte image at the aligned SLOT_MODEL     4.2, 7.2   ``reverify``
+address. Only the read-back of SLOT_MODEL_LO and the slot's
+windows were checked.
+STATUS.IDLE and ring writes while a LOAD or VERIFY runs with  4.1, 4.3   ``ring_unset``
+ENABLE clear. Only chunks in flight were used.
+Descriptor read waiting at the halt. No test held a fetch at  4.3        ``halt_fetch``
+AR when HALTED was set.
+CQ_ERR_INDEX after the halt ends. Read only while halted.     4.3        ``halt_fetch``
+SLOT_DONE after CRC and PROGRAM. Read after OK, BUS and       4.4        ``reverify``
+ABORTED only.
+Busy counters of the array. Only their ratio was taken, on    4.5        ``array_counters``
+the default build.
+Median, MAD, saturations and floor flag of a BUS completion.  5.2        ``bus_fields``
+The scoreboard masks them.
+No result write for a chunk that fails before its lane. Only  6.2, 6.3   ``bus_fields``
+the writes after the error response were counted.
+VERIFY clears verified. ``slot_cmds`` looked only when its    7.1        ``reverify``
+status read found the VERIFY running, and only with a VERIFY
+that passes.
+============================================================  =========  ======================================
+
+The rules that are still checked in part or not at all are given in the following table.
+
+============================================================  =========  ======================================
+Rule                                                          Section    Coverage
+============================================================  =========  ======================================
+Read priority, completion writes ahead of result writes       2          ``dma`` only (section 5.1).
+Result writes of lane 0 on ID 8 and of lane 1 on ID 9         2          Partial. The lane is not visible at
+                                                                         the ports, and the windows take both
+                                                                         IDs.
+SLOT_CMD_RESULT bit 31 set while a command is pending         4.2        Partial. Read as clear only.
+Counters are 32 bits wide and wrap                            4.5        None. CYCLES wraps after 2^32 cycles,
+                                                                         and no counter can be preset from the
+                                                                         ports.
+STRIDED_CYCLES and PW_CYCLES exact                            4.5        Bounds only, because the cycles in
+                                                                         which a layer runs are not defined to
+                                                                         the cycle.
+DW_WAIT on programs with DWPW layers                          4.5        Printed by ``perf``.
+                                                                         ``array_counters`` checks zero without
+                                                                         DWPW.
+VERIFY program rules other than the DWPW stride and the       7.3        ``mtab`` only.
+layer count
+A raw area owned from dispatch until normalization            8.1        Partial. ``stale_fetch`` relies on it,
+                                                                         and no test counts the chunks between
+                                                                         dispatch and normalization.
+============================================================  =========  ======================================

@@ -302,6 +302,11 @@ class cgn_tb_env;
       "meet":        test_meet();
       "b2b_stage":   test_b2b_stage();
       "tie_order":   test_tie_order();
+      "bus_fields":  test_bus_fields();
+      "halt_fetch":  test_halt_fetch();
+      "reverify":    test_reverify();
+      "array_counters": test_array_counters();
+      "ring_unset":  test_ring_unset();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -319,5 +324,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_meet.svh"
   `include "cgn_tb_tests_stage.svh"
   `include "cgn_tb_tests_ties.svh"
+  `include "cgn_tb_tests_spec.svh"
 
 endclass
