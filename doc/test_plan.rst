@@ -385,15 +385,16 @@ Test                  Stimulus and expected result
                       completes with SLOT. With the bit restored the same image verifies again without a LOAD
                       and runs chunks. Last, an image of MaxLayers + 1 layers must end VERIFY with PROGRAM and
                       raise SLOT_DONE.
-``array_counters``    Slots 0 to 2 hold kinds 0, 10 and 7. For each slot the array counters are cleared, three
-                      chunks run, one of them at the slot's limit, and the counters are read once the block is
-                      idle. STRIDED_BUSY and PW_BUSY must equal the vectors of the strided and of the
-                      pointwise layers, summed over the chunks as T_out x G_out x G_row per layer (one vector
-                      per output step of every pass, Caragana-NPU Architecture, section 4.1). STRIDED_CYCLES
-                      and PW_CYCLES must lie between their busy count and the elapsed cycles and be zero
-                      exactly when the program has no such layer, and DW_WAIT must be zero without a DWPW
-                      layer. No counter may move over 3,000 idle cycles. Every read with ID 2 must lie in a
-                      layer's tiles and every read with ID 3 in a layer's parameter block.
+``array_counters``    Slots 0 to 2 hold kinds 0, 10 and 7. For each slot the array counters are cleared, one
+                      chunk at the slot's limit runs alone, and the counters are read once the block is idle.
+                      The same is repeated with three chunks back to back. STRIDED_BUSY and PW_BUSY must equal
+                      the vectors of the strided and of the pointwise layers, summed over the chunks as T_out x
+                      G_out x G_row per layer (one vector per output step of every pass, Caragana-NPU
+                      Architecture, section 4.1). STRIDED_CYCLES and PW_CYCLES must lie between their busy count
+                      and the elapsed cycles and be zero exactly when the program has no such layer, and DW_WAIT
+                      must be zero without a DWPW layer. No counter may move over 3,000 idle cycles. Every read
+                      with ID 2 must lie in a layer's tiles and every read with ID 3 in a layer's parameter
+                      block.
 ``ring_unset``        Straight after reset, SQ_TAIL of 0 and 1 and CQ_HEAD of 0 must be refused, because both
                       ring sizes are 0. With ENABLE set and a descriptor at address 0, no AXI burst may start
                       in 4,000 cycles and the ring registers must still refuse writes. With ENABLE clear, a
@@ -969,8 +970,8 @@ SQ_TAIL or for lack of room, and an index can be posted again while its first di
 Each normative rule of the Interface Specification (a requirement, a refusal, a response, a limit or an ordering) is
 listed in the following table with the top-level tests that check its outcome. The status is yes when a top-level
 test checked the outcome before the audit, unit when only a unit testbench checks it, added when the test was
-written for the audit, and traced when it was written for the requirement trace of section 5.3. Rules whose outcome depends on the timing inside one unit, such as the arbitration bounds,
-are left to the unit testbenches.
+written for the audit, and traced when it was written for the requirement trace of section 5.3. Rules whose outcome
+depends on the timing inside one unit, such as the arbitration bounds, are left to the unit testbenches.
 
 ============================================================  =========  ======================================  =======
 Rule                                                          Section    Checked by                              Status
@@ -1189,3 +1190,26 @@ A raw area owned from dispatch until normalization            8.1        Partial
                                                                          and no test counts the chunks between
                                                                          dispatch and normalization.
 ============================================================  =========  ======================================
+
+The new tests run on the small build only. Their results on seed 1 (``make top-run-small_<test>``) are given in the
+following table.
+
+==================  ======  ====================================================================================
+Test                Result  Finding
+==================  ======  ====================================================================================
+``bus_fields``      pass    152 checks. Every BUS entry carried the chunk's median, MAD, saturations and floor
+                            flag.
+``halt_fetch``      pass    59 checks. The waiting descriptor read was issued after the halt and its chunk was
+                            dispatched only after ENABLE went from 0 to 1.
+``reverify``        pass    69 checks.
+``array_counters``  fail    147 checks pass and 8 fail. On kinds 10 and 7, vectors of strided layers are counted
+                            in PW_BUSY in place of STRIDED_BUSY. One 5,120-sample chunk alone on kind 10 gives
+                            STRIDED_BUSY 428 and PW_BUSY 13,233 for 854 and 12,810 vectors, a shift of about the
+                            stem's second time block (427 steps). A chunk of the same length on kind 7 gives
+                            1,141 and 1,286 for 1,283 and 1,144, a shift of about one pass of the second stem
+                            (143 steps). The shift moves with timing, so three chunks back to back on kind 10
+                            lose only 6 strided vectors. On kind 7 the two counts add up to the vectors, and on
+                            kind 10 they fall 3 (one chunk) and 14 (three chunks) short. Kind 0, which has
+                            neither kind of layer, reads zero in every counter.
+``ring_unset``      pass    57 checks.
+==================  ======  ====================================================================================
