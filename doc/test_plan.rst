@@ -1191,8 +1191,9 @@ A raw area owned from dispatch until normalization            8.1        Partial
                                                                          dispatch and normalization.
 ============================================================  =========  ======================================
 
-The new tests run on the small build only. Their results on seed 1 (``make top-run-small_<test>``) are given in the
-following table.
+The new tests run on the small build only. Their results on seed 1 (``make top-run-small_<test>``) and on seeds 2 and 3
+(``make sweep-top-<test> SEEDS="2 3"``) are given in the following table. Every passing test passed on all three
+seeds with the same number of checks.
 
 ==================  ======  ====================================================================================
 Test                Result  Finding
@@ -1202,14 +1203,14 @@ Test                Result  Finding
 ``halt_fetch``      pass    59 checks. The waiting descriptor read was issued after the halt and its chunk was
                             dispatched only after ENABLE went from 0 to 1.
 ``reverify``        pass    69 checks.
-``array_counters``  fail    147 checks pass and 8 fail. On kinds 10 and 7, vectors of strided layers are counted
-                            in PW_BUSY in place of STRIDED_BUSY. One 5,120-sample chunk alone on kind 10 gives
-                            STRIDED_BUSY 428 and PW_BUSY 13,233 for 854 and 12,810 vectors, a shift of about the
-                            stem's second time block (427 steps). A chunk of the same length on kind 7 gives
-                            1,141 and 1,286 for 1,283 and 1,144, a shift of about one pass of the second stem
-                            (143 steps). The shift moves with timing, so three chunks back to back on kind 10
-                            lose only 6 strided vectors. On kind 7 the two counts add up to the vectors, and on
-                            kind 10 they fall 3 (one chunk) and 14 (three chunks) short. Kind 0, which has
-                            neither kind of layer, reads zero in every counter.
+``array_counters``  fail    147 checks pass and 8 fail on every seed. On kinds 10 and 7, vectors of strided
+                            layers are counted in PW_BUSY in place of STRIDED_BUSY. One 5,120-sample chunk alone
+                            on kind 10 gives STRIDED_BUSY 428 and PW_BUSY 13,233 for 854 and 12,810 vectors on
+                            every seed, a shift of about the stem's second time block (427 steps). A chunk of
+                            the same length on kind 7 gives 1,141 and 1,286 for 1,283 and 1,144, a shift of
+                            about one pass of the second stem (143 steps). With three chunks back to back the
+                            shift on kind 10 is 6, 93 and 256 strided vectors on seeds 1, 2 and 3. On kind 7 the
+                            two counts add up to the vectors, and on kind 10 they fall 3 to 22 short. Kind 0,
+                            which has neither kind of layer, reads zero in every counter.
 ``ring_unset``      pass    57 checks.
 ==================  ======  ====================================================================================
