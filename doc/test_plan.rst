@@ -143,8 +143,8 @@ Test                    Build            Scope
                                          CQ_ERR_INDEX after the halt
 ``reverify``            small            LOAD reads, a repeated VERIFY that fails, SLOT_DONE after CRC and
                                          PROGRAM
-``array_counters``      small            STRIDED and PW counters against the vectors of each program, weight
-                                         and parameter read IDs
+``array_counters``      small            STRIDED and PW counters against the vectors of each program, weight,
+                                         parameter and result IDs
 ``ring_unset``          small            Rings of size 0, and STATUS.IDLE and ring writes during a LOAD and a
                                          VERIFY with ENABLE clear
 ======================  ===============  ======================================================================
@@ -394,7 +394,8 @@ Test                  Stimulus and expected result
                       and the elapsed cycles and be zero exactly when the program has no such layer, and DW_WAIT
                       must be zero without a DWPW layer. No counter may move over 3,000 idle cycles. Every read
                       with ID 2 must lie in a layer's tiles and every read with ID 3 in a layer's parameter
-                      block.
+                      block, and the result writes of each chunk must all carry ID 8 or all carry ID 9, with
+                      both IDs used in the test.
 ``ring_unset``        Straight after reset, SQ_TAIL of 0 and 1 and CQ_HEAD of 0 must be refused, because both
                       ring sizes are 0. With ENABLE set and a descriptor at address 0, no AXI burst may start
                       in 4,000 cycles and the ring registers must still refuse writes. With ENABLE clear, a
@@ -982,6 +983,7 @@ No burst crosses 4 KiB                                        2          every t
 Read responses accepted in any order across IDs               2          ``axi_stress``                          yes
 Each traffic kind uses its own ID                             2          ``soak``, ``axi_stress``                yes
 Weight, parameter and VERIFY reads on IDs 2, 3 and 4          2          ``array_counters``, ``reverify``        traced
+Result writes of a chunk on one of IDs 8 and 9, both used     2          ``array_counters``                      traced
 Read priority among the read IDs                              2          ``dma``                                 unit
 At most four model load bursts outstanding                    2          ``abort_reload``                        added
 Completion writes ahead of result writes                      2          ``dma``                                 unit
@@ -1097,7 +1099,7 @@ granted, so no result waited beside it there. ``meet`` still checks that no resu
 completion is due, and the rule is left to ``dma``. The scratchpad arbitration bounds and the depthwise engine
 timing lie inside cgn_spad and cgn_vpu.
 
-The requirement trace of section 5.3 added the 14 rules marked traced, each checked by a test written for it.
+The requirement trace of section 5.3 added the 15 rules marked traced, each checked by a test written for it.
 
 5.2 Decoder Lanes Specification
 -------------------------------
@@ -1171,9 +1173,9 @@ The rules that are still checked in part or not at all are given in the followin
 Rule                                                          Section    Coverage
 ============================================================  =========  ======================================
 Read priority, completion writes ahead of result writes       2          ``dma`` only (section 5.1).
-Result writes of lane 0 on ID 8 and of lane 1 on ID 9         2          Partial. The lane is not visible at
-                                                                         the ports, and the windows take both
-                                                                         IDs.
+Result writes of lane 0 on ID 8 and of lane 1 on ID 9         2          Partial. ``array_counters`` checks one
+                                                                         ID per chunk and both IDs in use, but
+                                                                         the lane is not visible at the ports.
 SLOT_CMD_RESULT bit 31 set while a command is pending         4.2        Partial. Read as clear only.
 Counters are 32 bits wide and wrap                            4.5        None. CYCLES wraps after 2^32 cycles,
                                                                          and no counter can be preset from the
@@ -1203,7 +1205,7 @@ Test                Result  Finding
 ``halt_fetch``      pass    59 checks. The waiting descriptor read was issued after the halt and its chunk was
                             dispatched only after ENABLE went from 0 to 1.
 ``reverify``        pass    69 checks.
-``array_counters``  fail    147 checks pass and 8 fail on every seed. On kinds 10 and 7, vectors of strided
+``array_counters``  fail    160 checks pass and 8 fail on every seed. On kinds 10 and 7, vectors of strided
                             layers are counted in PW_BUSY in place of STRIDED_BUSY. One 5,120-sample chunk alone
                             on kind 10 gives STRIDED_BUSY 428 and PW_BUSY 13,233 for 854 and 12,810 vectors on
                             every seed, a shift of about the stem's second time block (427 steps). A chunk of

@@ -428,6 +428,26 @@ function void spec_check_weight_ids(int unsigned slot, longint unsigned since, s
            "%s: %0d weight and %0d parameter reads, %0d outside the areas of their ID", what, seen[0], seen[1], stray));
 endfunction
 
+// The result writes of one chunk come from one lane, so they carry one ID, 8 or 9.
+bit spec_lane_seen[2];
+
+function void spec_check_result_ids(cgn_desc_t descs[$], longint unsigned since);
+  foreach (descs[d]) begin
+    longint unsigned area = longint'(descs[d].result_addr);
+    bit              ids[int];
+    foreach (dram.ax_log[i]) begin
+      if (!dram.ax_log[i].write || dram.ax_log[i].cycle < since) continue;
+      if (dram.ax_log[i].addr < area || dram.ax_log[i].addr >= area + 64'(ResultAreaBytes)) continue;
+      ids[int'(dram.ax_log[i].id)] = 1;
+    end
+    tb_check(ids.num() == 1 && (ids.exists(AxiIdResult0) || ids.exists(AxiIdResult1)), $sformatf(
+             "chunk %h wrote its result area with %0d IDs (%s)", descs[d].tag, ids.num(),
+             ids.exists(AxiIdResult0) && ids.exists(AxiIdResult1) ? "8 and 9" : "not 8 or 9 alone"));
+    if (ids.exists(AxiIdResult0)) spec_lane_seen[0] = 1;
+    if (ids.exists(AxiIdResult1)) spec_lane_seen[1] = 1;
+  end
+endfunction
+
 task automatic spec_counter_phase(int unsigned slot, int unsigned chunks, output longint unsigned seen_strided,
                                   output longint unsigned seen_pointwise);
   cgn_desc_t              descs   [$];
@@ -460,6 +480,7 @@ task automatic spec_counter_phase(int unsigned slot, int unsigned chunks, output
   elapsed = vif.cycle - cleared;
   dram.log_enable = 0;
   spec_check_weight_ids(slot, cleared, what);
+  spec_check_result_ids(descs, cleared);
   for (int unsigned i = 0; i < NumCounters; i++) host.counter(i, value[i]);
   tb_info($sformatf("%s: STRIDED %0d of %0d cycles (expected %0d vectors), PW %0d of %0d (expected %0d), DW_WAIT %0d",
                     what, value[CntStridedBusy], value[CntStridedCycles], strided, value[CntPwBusy],
@@ -510,6 +531,7 @@ task automatic test_array_counters();
   longint unsigned any_strided = 0;
   longint unsigned any_pointwise = 0;
   int              kinds[3] = '{0, 10, 7};
+  spec_lane_seen = '{0, 0};
   start();
   foreach (kinds[k]) bring_up(k, kinds[k], seed + k);
 
@@ -522,6 +544,7 @@ task automatic test_array_counters();
     any_pointwise += pointwise;
   end
   tb_check(any_strided > 0 && any_pointwise > 0, "no strided or no pointwise layer among the programs");
+  tb_check(spec_lane_seen[0] && spec_lane_seen[1], "result writes did not use both IDs 8 and 9");
   final_checks();
 endtask
 
