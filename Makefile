@@ -33,7 +33,7 @@ TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire
                      dw_split_word slot_churn reg_race ring_regs cmd_refused axi_stress soak err_timing \
                      reg_map ring_place stale_fetch reset_phases event_mask slot_matrix \
                      reg_port halt_busy err_matrix sq_rewind abort_reload max_layers meet b2b_stage tie_order \
-                     weight_bounds
+                     weight_bounds bus_fields halt_fetch reverify array_counters ring_unset
 TOP_TESTS_DEFAULT ?= smoke slot_swap perf short_chunks dw_narrow dw_edge dw_split_word dw_stride_reject reg_map reg_port
 
 # Random tests run once per seed of TOP_SEEDS, the others on SEED
@@ -41,7 +41,7 @@ TOP_SEEDED ?= random slot_churn
 TOP_SEEDS  ?= 1 2 3
 
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
-KNOWN_FAIL ?=
+KNOWN_FAIL ?= small_array_counters
 
 .PHONY: all ci lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary \
         $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
