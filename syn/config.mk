@@ -36,8 +36,9 @@ export VERILOG_DEFINES = -D SYNTHESIS -D CGN_ASAP7_MACROS -D CGN_PNR_BUILD $(add
 endif
 
 # Units whose Cfg default still names another configuration are forced onto the
-# build one. The two tops choose their own, and the lanes of cgn_vpu have no Cfg
-CGN_NOCFG_UNITS := cgn_top cgn_top_pnr cgn_vpu_lane cgn_vpu_dw_lane
+# build one. The two tops choose their own, and the lanes of cgn_vpu and the
+# histogram of cgn_sig have no Cfg
+CGN_NOCFG_UNITS := cgn_top cgn_top_pnr cgn_vpu_lane cgn_vpu_dw_lane cgn_sig_hist
 ifeq ($(filter $(UNIT),$(CGN_NOCFG_UNITS)),)
 export VERILOG_TOP_PARAMS = Cfg cgn_pkg::CgnBuildCfg
 endif

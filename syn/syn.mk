@@ -118,7 +118,8 @@ PNR_BLOCKS_cgn_vpu  := cgn_vpu_lane cgn_vpu_dw_lane
 PNR_BLOCKS_cgn_beam := cgn_beam_search cgn_beam_queue
 PNR_BLOCKS_cgn_dma  := cgn_dma_tile cgn_dma_wr
 PNR_BLOCKS_cgn_spad := cgn_spad_win
-PNR_PARTED          := cgn_mxu cgn_vpu cgn_beam cgn_dma cgn_spad
+PNR_BLOCKS_cgn_sig  := cgn_sig_hist
+PNR_PARTED          := cgn_mxu cgn_vpu cgn_beam cgn_dma cgn_spad cgn_sig
 
 $(foreach unit,$(PNR_PARTED),$(foreach block,$(PNR_BLOCKS_$(unit)),$(eval PNR_OWNER_$(block) := $(unit))))
 
