@@ -189,7 +189,7 @@ rtl/lib/cgn_asap7_macros.sv declares the macros with the pin names of their Libe
 
 ## 10 Layout in parts
 
-A detailed route of 20,000 to 35,000 cells takes one to two hours and 9 to 12 GB on the shared machine, so a design above about 40,000 cells cannot be routed there. Five units are above that at the place-and-route configuration. Each is laid out in parts, in which blocks of the unit are routed alone and the rest of the unit reads them as macros. Two of them are also laid out at a smaller layout configuration of cgn_pkg. The methods are given in the table below, with the cells of the whole unit at the place-and-route configuration.
+A detailed route of 20,000 to 35,000 cells takes one to two hours and 9 to 12 GB on the shared machine, so a design above about 40,000 cells cannot be routed there. Six units are above that at the place-and-route configuration. Each is laid out in parts, in which blocks of the unit are routed alone and the rest of the unit reads them as macros. Two of them are also laid out at a smaller layout configuration of cgn_pkg. The methods are given in the table below, with the cells of the whole unit at the place-and-route configuration.
 
 | Unit | Cells whole | Blocks | Layout configuration |
 |---|---:|---|---|
@@ -198,8 +198,11 @@ A detailed route of 20,000 to 35,000 cells takes one to two hours and 9 to 12 GB
 | cgn_beam, one lane | 130,035 | cgn_beam_search, cgn_beam_queue | `CGN_LAYOUT_BEAM`, 16 survivors |
 | cgn_dma | 63,595 | cgn_dma_tile, cgn_dma_wr | none |
 | cgn_spad | 54,267 | cgn_spad_win | `CGN_LAYOUT_SPAD`, 8 banks |
+| cgn_sig | 47,645 | cgn_sig_hist | none |
 
 The blocks of cgn_mxu and cgn_vpu are the repeated rows, accumulator groups and lanes, and the rest of each unit is at most 28,000 cells at synthesis. cgn_dma without its tile buffer and write engine is 29,810 cells at synthesis. The search and the queue of cgn_beam hold a copy of their compare and insert logic per survivor. The search alone is 51,659 cells at 32 survivors, above what one run can route, so both blocks are laid out at 16. cgn_spad without its window reader is 41,156 cells at 16 banks, most of it the write multiplexer of every bank and the bank select of every requester, which halve at 8 banks.
+
+cgn_sig is 37 percent larger than cgn_seq, the largest unit routed whole (34,768 cells in 103 minutes and 10.1 GB, section 11.2), so a whole route is not expected to finish within two hours. Its normalizer, cgn_sig_norm, holds 45,008 of the cells, and the byte histogram inside it, cgn_sig_hist, holds 26,870. Most of the histogram is its 256 counters of 13 bits with their clear and increment, and the select of one group of 16 counters for the rank search. The normalizer would still be above what one run can route, so the histogram alone is the block. Its inputs are registers of the normalizer or decodes of its state register, except the clear, which is decoded from the start of each pass and reaches all 3,536 counters. Its outputs are registers, and its ready is a decode of its own state register. The histogram has no Cfg parameter, so config.mk leaves it at its default count width of 13 bits, which is that of the instance.
 
 ### 10.1 Blocks
 
@@ -234,6 +237,7 @@ Each unit below was taken to floorplan alone with `make pnr UNIT=<unit> PNR_STAG
 | cgn_dma_tile | cgn_dma | 25,676 | 4,886 | 0 | +1,369 | +35 | +1,554 | +13 |
 | cgn_dma_wr | cgn_dma | 8,484 | 1,193 | 0 | +1,158 | -18 | +1,454 | -13 |
 | cgn_spad_win | cgn_spad | 12,529 | 2,000 | 0 | +1,348 | +25 | +1,545 | +8 |
+| cgn_sig_hist | cgn_sig | 26,870 | 3,804 | 0 | +605 | +1 | +1,190 | -4 |
 
 The rest of each unit is given in the table below at the latest stage it reached, with the blocks counted among its macros. The floorplans of cgn_beam, cgn_dma and cgn_spad were not finished when these figures were taken (section 10.6), and their slack is that of synthesis, where data nets are still unbuffered. The synthesis report of cgn_beam is written after its floorplan and is pending.
 
@@ -244,6 +248,9 @@ The rest of each unit is given in the table below at the latest stage it reached
 | cgn_beam | synthesis | 16,865 | 2,238 | 34 (2) | pending | pending | pending | pending | `make pnr UNIT=cgn_beam` |
 | cgn_dma | synthesis | 29,787 | 5,480 | 23 (2) | +869 | -16 | +873 | -26 | `make pnr UNIT=cgn_dma` |
 | cgn_spad | synthesis | 27,364 | 1,448 | 65 (1) | +904 | +36 | +1,331 | +15 | `make pnr UNIT=cgn_spad` |
+| cgn_sig | not run | pending | pending | 1 (1) | pending | pending | pending | pending | `make pnr UNIT=cgn_sig` |
+
+cgn_sig_hist is given at synthesis (`make pnr UNIT=cgn_sig_hist PNR_STAGE=synth NUM_CORES=1`), because the floorplan run of cgn_sig was still waiting for the machine when these figures were taken, and the rest of cgn_sig is pending for the same reason. The normalizer with its histogram has 45,008 cells and 5,153 flops at synthesis (`make pnr UNIT=cgn_sig_norm PNR_STAGE=synth NUM_CORES=1`), with +1,075 ps of setup slack at WC. Taken as differences against the 47,645 cells of the whole unit (section 11.1), the normalizer without the histogram is about 18,100 cells and the logic of cgn_sig around the normalizer about 2,600, so the rest of cgn_sig is about 20,800 cells. The worst setup path of the histogram runs from `inc_bin_i` through the select of the counter to increment (22 logic levels), and in the unit it starts at a register of the normalizer.
 
 The worst setup path of cgn_vpu at synthesis is one register driving 69 loads through one inverter, which buffering repairs. At floorplan the tie cells that the flow inserts on constant inputs are counted as well, which gives 35,872 cells for cgn_vpu, 19,684 for cgn_beam and 31,854 for cgn_dma.
 
