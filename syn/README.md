@@ -237,7 +237,7 @@ Each unit below was taken to floorplan alone with `make pnr UNIT=<unit> PNR_STAG
 | cgn_dma_tile | cgn_dma | 25,676 | 4,886 | 0 | +1,369 | +35 | +1,554 | +13 |
 | cgn_dma_wr | cgn_dma | 8,484 | 1,193 | 0 | +1,158 | -18 | +1,454 | -13 |
 | cgn_spad_win | cgn_spad | 12,529 | 2,000 | 0 | +1,348 | +25 | +1,545 | +8 |
-| cgn_sig_hist | cgn_sig | 26,870 | 3,804 | 0 | +605 | +1 | +1,190 | -4 |
+| cgn_sig_hist | cgn_sig | 30,414 | 3,804 | 0 | +605 | +1 | +1,190 | -4 |
 
 The rest of each unit is given in the table below at the latest stage it reached, with the blocks counted among its macros. The floorplans of cgn_beam, cgn_dma and cgn_spad were not finished when these figures were taken (section 10.6), and their slack is that of synthesis, where data nets are still unbuffered. The synthesis report of cgn_beam is written after its floorplan and is pending.
 
@@ -250,7 +250,7 @@ The rest of each unit is given in the table below at the latest stage it reached
 | cgn_spad | synthesis | 27,364 | 1,448 | 65 (1) | +904 | +36 | +1,331 | +15 | `make pnr UNIT=cgn_spad` |
 | cgn_sig | not run | pending | pending | 1 (1) | pending | pending | pending | pending | `make pnr UNIT=cgn_sig` |
 
-cgn_sig_hist is given at synthesis (`make pnr UNIT=cgn_sig_hist PNR_STAGE=synth NUM_CORES=1`), because the floorplan run of cgn_sig was still waiting for the machine when these figures were taken, and the rest of cgn_sig is pending for the same reason. The normalizer with its histogram has 45,008 cells and 5,153 flops at synthesis (`make pnr UNIT=cgn_sig_norm PNR_STAGE=synth NUM_CORES=1`), with +1,075 ps of setup slack at WC. Taken as differences against the 47,645 cells of the whole unit (section 11.1), the normalizer without the histogram is about 18,100 cells and the logic of cgn_sig around the normalizer about 2,600, so the rest of cgn_sig is about 20,800 cells. The worst setup path of the histogram runs from `inc_bin_i` through the select of the counter to increment (22 logic levels), and in the unit it starts at a register of the normalizer.
+The floorplan of cgn_sig_hist counts the 3,545 tie cells that the flow inserts on constant inputs, which with its 26,870 cells at synthesis gives 30,414. It was placed at 41 percent utilization on a core of 100 by 100 um, from which its abstract was written. The rest of cgn_sig was still in synthesis when these figures were taken. The normalizer with its histogram has 45,008 cells and 5,153 flops at synthesis (`make pnr UNIT=cgn_sig_norm PNR_STAGE=synth NUM_CORES=1`), with +1,075 ps of setup slack at WC. Taken as differences against the 47,645 cells of the whole unit (section 11.1), the normalizer without the histogram is about 18,100 cells and the logic of cgn_sig around the normalizer about 2,600, so the rest of cgn_sig is about 20,800 cells. The worst setup path of the histogram runs from `inc_bin_i` through the select of the counter to increment (22 logic levels), and in the unit it starts at a register of the normalizer.
 
 The worst setup path of cgn_vpu at synthesis is one register driving 69 loads through one inverter, which buffering repairs. At floorplan the tie cells that the flow inserts on constant inputs are counted as well, which gives 35,872 cells for cgn_vpu, 19,684 for cgn_beam and 31,854 for cgn_dma.
 
