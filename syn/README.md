@@ -248,9 +248,9 @@ The rest of each unit is given in the table below at the latest stage it reached
 | cgn_beam | synthesis | 16,865 | 2,238 | 34 (2) | pending | pending | pending | pending | `make pnr UNIT=cgn_beam` |
 | cgn_dma | synthesis | 29,787 | 5,480 | 23 (2) | +869 | -16 | +873 | -26 | `make pnr UNIT=cgn_dma` |
 | cgn_spad | synthesis | 27,364 | 1,448 | 65 (1) | +904 | +36 | +1,331 | +15 | `make pnr UNIT=cgn_spad` |
-| cgn_sig | not run | pending | pending | 1 (1) | pending | pending | pending | pending | `make pnr UNIT=cgn_sig` |
+| cgn_sig | floorplan | 16,056 | 2,565 | 1 (1) | +848 | -6 | +1,337 | -7 | `make pnr UNIT=cgn_sig` |
 
-The floorplan of cgn_sig_hist counts the 3,545 tie cells that the flow inserts on constant inputs, which with its 26,870 cells at synthesis gives 30,414. It was placed at 41 percent utilization on a core of 100 by 100 um, from which its abstract was written. The rest of cgn_sig was still in synthesis when these figures were taken. The normalizer with its histogram has 45,008 cells and 5,153 flops at synthesis (`make pnr UNIT=cgn_sig_norm PNR_STAGE=synth NUM_CORES=1`), with +1,075 ps of setup slack at WC. Taken as differences against the 47,645 cells of the whole unit (section 11.1), the normalizer without the histogram is about 18,100 cells and the logic of cgn_sig around the normalizer about 2,600, so the rest of cgn_sig is about 20,800 cells. The worst setup path of the histogram runs from `inc_bin_i` through the select of the counter to increment (22 logic levels), and in the unit it starts at a register of the normalizer.
+The floorplan of cgn_sig_hist counts the 3,545 tie cells that the flow inserts on constant inputs, which with its 26,870 cells at synthesis gives 30,414. The block was placed at 41 percent utilization, and its abstract is 100 by 100 um. The rest of cgn_sig was floorplanned at 40 percent on 30,564 um2 of core, of which the block takes 10,002 um2. The rest of cgn_sig has 15,918 cells at synthesis, so the two parts add up to 42,788 cells against the 47,645 of the whole unit (section 11.1), which was not synthesized again on the same RTL. The worst setup path of the rest at WC runs from the bin register of the normalizer straight into the block's `inc_bin_i`, whose model carries the 22 logic levels of the counter select, and its worst path at BC from `sp_req_ready_i` through the port arbiter to the fill offset. The normalizer with its histogram has 45,008 cells and 5,153 flops at synthesis (`make pnr UNIT=cgn_sig_norm PNR_STAGE=synth NUM_CORES=1`).
 
 The worst setup path of cgn_vpu at synthesis is one register driving 69 loads through one inverter, which buffering repairs. At floorplan the tie cells that the flow inserts on constant inputs are counted as well, which gives 35,872 cells for cgn_vpu, 19,684 for cgn_beam and 31,854 for cgn_dma.
 
