@@ -202,7 +202,7 @@ A detailed route of 20,000 to 35,000 cells takes one to two hours and 9 to 12 GB
 
 The blocks of cgn_mxu and cgn_vpu are the repeated rows, accumulator groups and lanes, and the rest of each unit is at most 28,000 cells at synthesis. cgn_dma without its tile buffer and write engine is 29,810 cells at synthesis. The search and the queue of cgn_beam hold a copy of their compare and insert logic per survivor. The search alone is 51,659 cells at 32 survivors, above what one run can route, so both blocks are laid out at 16. cgn_spad without its window reader is 41,156 cells at 16 banks, most of it the write multiplexer of every bank and the bank select of every requester, which halve at 8 banks.
 
-cgn_sig is 37 percent larger than cgn_seq, the largest unit routed whole (34,768 cells in 103 minutes and 10.1 GB, section 11.2), so a whole route is not expected to finish within two hours. Its normalizer, cgn_sig_norm, holds 45,008 of the cells, and the byte histogram inside it, cgn_sig_hist, holds 26,870. Most of the histogram is its 256 counters of 13 bits with their clear and increment, and the select of one group of 16 counters for the rank search. The normalizer would still be above what one run can route, so the histogram alone is the block. Its inputs are registers of the normalizer or decodes of its state register, except the clear, which is decoded from the start of each pass and reaches all 3,536 counters. Its outputs are registers, and its ready is a decode of its own state register. The histogram has no Cfg parameter, so config.mk leaves it at its default count width of 13 bits, which is that of the instance.
+cgn_sig is 37 percent larger than cgn_seq, the largest unit routed whole (34,768 cells in 103 minutes and 10.1 GB, section 11.2), so a whole route is not expected to finish within two hours. Its normalizer, cgn_sig_norm, holds 45,008 of the cells, and the byte histogram inside it, cgn_sig_hist, holds 26,870. Most of the histogram is its 256 counters of 13 bits with their clear and increment, and the select of one group of 16 counters for the rank search. The normalizer would still be above what one run can route, so the histogram alone is the block. Its inputs are registers of the normalizer or decodes of its state register, except the clear, which is decoded from the start of each pass and reaches all 3,536 counter flops. Its outputs are registers, and its ready is a decode of its own state register. The histogram has no Cfg parameter, so config.mk leaves it at its default count width of 13 bits, which is that of the instance.
 
 ### 10.1 Blocks
 
