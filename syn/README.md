@@ -250,7 +250,7 @@ The rest of each unit is given in the table below at the latest stage it reached
 | cgn_spad | synthesis | 27,364 | 1,448 | 65 (1) | +904 | +36 | +1,331 | +15 | `make pnr UNIT=cgn_spad` |
 | cgn_sig | floorplan | 16,056 | 2,565 | 1 (1) | +848 | -6 | +1,337 | -7 | `make pnr UNIT=cgn_sig` |
 
-The floorplan of cgn_sig_hist counts the 3,545 tie cells that the flow inserts on constant inputs, which with its 26,870 cells at synthesis gives 30,414. The block was placed at 41 percent utilization, and its abstract is 100 by 100 um. The rest of cgn_sig was floorplanned at 40 percent on 30,564 um2 of core, of which the block takes 10,002 um2. The rest of cgn_sig has 15,918 cells at synthesis, so the two parts add up to 42,788 cells against the 47,645 of the whole unit (section 11.1), which was not synthesized again on the same RTL. The worst setup path of the rest at WC runs from the bin register of the normalizer straight into the block's `inc_bin_i`, whose model carries the 22 logic levels of the counter select, and its worst path at BC from `sp_req_ready_i` through the port arbiter to the fill offset. The normalizer with its histogram has 45,008 cells and 5,153 flops at synthesis (`make pnr UNIT=cgn_sig_norm PNR_STAGE=synth NUM_CORES=1`).
+The floorplan of cgn_sig_hist counts the 3,545 tie cells that the flow inserts on constant inputs, which with its 26,870 cells at synthesis gives 30,414. The block was placed at 41 percent utilization, and its abstract is 100 by 100 um. The rest of cgn_sig was floorplanned at 40 percent on 30,564 um2 of core, of which the block takes 10,002 um2. The rest of cgn_sig has 15,918 cells at synthesis, so the two parts add up to 42,788 cells and 6,369 flops. The whole unit on the same RTL has 47,645 cells and 6,368 flops at synthesis (`make pnr UNIT=cgn_sig PNR_STAGE=synth PNR_BLOCKS_cgn_sig= NUM_CORES=1`). The flops agree, so the 4,857 cells that the parts save are in the mapping of the logic, which has not been traced. The worst setup path of the rest at WC runs from the bin register of the normalizer straight into the block's `inc_bin_i`, whose model carries the 22 logic levels of the counter select, and its worst path at BC from `sp_req_ready_i` through the port arbiter to the fill offset. The normalizer with its histogram has 45,008 cells and 5,153 flops at synthesis (`make pnr UNIT=cgn_sig_norm PNR_STAGE=synth NUM_CORES=1`).
 
 The worst setup path of cgn_vpu at synthesis is one register driving 69 loads through one inverter, which buffering repairs. At floorplan the tie cells that the flow inserts on constant inputs are counted as well, which gives 35,872 cells for cgn_vpu, 19,684 for cgn_beam and 31,854 for cgn_dma.
 
