@@ -686,8 +686,13 @@ Reserved record or weight_addr bits end PROGRAM      ``mtab``,                  
                                                      ``model_selftest``
 A broken rule with a CRC that differs ends PROGRAM   ``mtab``,                    none
                                                      ``model_selftest``
-Depthwise region over the residual region ends     ``mtab``,                    none
+Depthwise region over the residual region ends       ``mtab``,                    none
 PROGRAM                                              ``model_selftest``
+Image ending above 2^40 ends PROGRAM                 ``mtab``                     none
+param_off or tile_off off the beat grid ends         ``mtab``                     none
+PROGRAM
+Parameter block or tiles past weight_bytes end       ``mtab``                     none
+PROGRAM, ending at weight_bytes passes
 Chunks in the ring dispatch after RETIRE with SLOT   ``retire_queued``,           ``cp_cmd_status_slot``
                                                      ``slot_churn``
 Model VERIFY rules agree with sections 7.2 and 7.3   review, ``model_selftest``   none
@@ -701,8 +706,19 @@ mutated images of both array sizes and every builder kind. The reading left thre
 not settle. A final layer with residual set now gives PROGRAM by the residual width rule, and a depthwise region
 that overlaps the residual region of its own layer gives PROGRAM, because the depthwise writes would overwrite the
 residual input before it is read (``mtab`` and ``model_selftest`` cases at one word of overlap and at touching
-ends). param_off and tile_off are still not bounded by weight_bytes, so a program can point its parameters or tiles
-outside the image that the weight CRC covers.
+ends).
+
+The weight image bounds of section 7.3 are checked by ``mtab`` at both array sizes. The parameter block and the
+tiles of one layer are each placed to end exactly at weight_bytes, which must pass, and one beat past it, which must
+give PROGRAM. The tile cases cover the three row-group rows of section 7.4 with two output groups, and the narrow
+case at dilation 1 uses cin = 3A/8 and a kernel of 5, so that ceil(k / P) = 3 differs from both k and
+ceil(k x cin / A). param_off and tile_off are also moved off the beat grid by 1 and by 16 bytes from a layout with a
+beat to spare, and the image is placed to end at 2^40, one beat past 2^40, one beat past 2^39 and, as an image of 4
+GiB less a beat, one beat past 2^40. Random images place every layer's block and tiles at offsets of at most 256
+bytes in an image just large enough for them, and break one of the three rules in about one image in 25. Their
+kernels are shortened where needed to keep a layer's tiles within 16 KiB, because every VERIFY reads the whole
+image. The C++ model does not apply these rules. No top-level test changes the offsets or the image size given by
+the model's builder, and the builder meets the rules.
 
 4.5 DMA and AXI
 ---------------

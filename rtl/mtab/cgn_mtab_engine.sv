@@ -189,6 +189,7 @@ module cgn_mtab_engine
   logic                              record_used;
   logic                              record_stored;
   logic                              crc_feed;
+  logic           [ DramAddrWidth:0] image_end;
 
   assign beat_hdr = cgn_model_hdr_t'(beat_q);
   assign live = beat_valid_q && !abort_i;
@@ -200,6 +201,8 @@ module cgn_mtab_engine
   assign record_used = is_record && (8'(record_idx) < layers_q);
   assign record_stored = is_record && (record_idx < BeatIdxWidth'(MaxLayers));
   assign crc_feed = live && (verify_q || record_used || is_qual);
+  assign image_end = {1'b0, beat_hdr.weight_addr[DramAddrWidth-1:0]} +
+                     (DramAddrWidth + 1)'(beat_hdr.weight_bytes);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -216,7 +219,8 @@ module cgn_mtab_engine
                   (beat_hdr.layers <= 8'(MaxLayers)) &&
                   (beat_hdr.weight_bytes[4:0] == '0) &&
                   (beat_hdr.weight_addr[4:0] == '0) &&
-                  (beat_hdr.weight_addr[63:DramAddrWidth] == '0);
+                  (beat_hdr.weight_addr[63:DramAddrWidth] == '0) &&
+                  (image_end <= (DramAddrWidth + 1)'(1) << DramAddrWidth);
     end
   end
 
@@ -255,16 +259,18 @@ module cgn_mtab_engine
   cgn_mtab_check #(
     .Cfg(Cfg)
   ) u_check (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .start_i      (start_i),
-    .rec_valid_i  (live && record_used),
-    .rec_i        (cgn_layer_t'(beat_q)),
-    .rec_first_i  (record_idx == '0),
-    .rec_last_i   (8'(record_idx) == layers_q - 8'd1),
-    .busy_o       (check_busy),
-    .ok_o         (check_ok),
-    .max_samples_o(max_samples)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (start_i),
+    .hdr_valid_i   (live && is_hdr),
+    .weight_bytes_i(beat_hdr.weight_bytes),
+    .rec_valid_i   (live && record_used),
+    .rec_i         (cgn_layer_t'(beat_q)),
+    .rec_first_i   (record_idx == '0),
+    .rec_last_i    (8'(record_idx) == layers_q - 8'd1),
+    .busy_o        (check_busy),
+    .ok_o          (check_ok),
+    .max_samples_o (max_samples)
   );
 
   // ---------------------------------------------------------------------------

@@ -22,6 +22,9 @@ module tb_cgn_mtab;
   localparam int unsigned RunCycles = 150000;
   localparam int unsigned Watchdog = 1000000;
   localparam int unsigned MaxPrint = 20;
+  localparam longint ParamBytes = 8448;
+  localparam longint AddrLimit = 64'd1 << 40;
+  localparam longint RandomTileCap = 16384;
 
   // ---------------------------------------------------------------------------
   // Device under test
@@ -143,14 +146,21 @@ module tb_cgn_mtab;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // CRC-32, bit at a time
+  // CRC-32, a byte at a time from a table of the bitwise steps
   // ---------------------------------------------------------------------------
+  bit [31:0] crc_table[256];
+  bit        crc_table_ready;
+
   function automatic bit [31:0] crc_byte(bit [31:0] crc, bit [7:0] data);
-    crc ^= 32'(data);
-    for (int i = 0; i < 8; i++) begin
-      crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    if (!crc_table_ready) begin
+      for (int b = 0; b < 256; b++) begin
+        bit [31:0] entry = 32'(b);
+        for (int i = 0; i < 8; i++) entry = entry[0] ? (entry >> 1) ^ 32'hEDB8_8320 : entry >> 1;
+        crc_table[b] = entry;
+      end
+      crc_table_ready = 1'b1;
     end
-    return crc;
+    return (crc >> 8) ^ crc_table[crc[7:0]^data];
   endfunction
 
   function automatic bit [31:0] crc_beats(longint addr, longint beats);
@@ -205,6 +215,17 @@ module tb_cgn_mtab;
     return (base_a + size_a <= base_b) || (base_b + size_b <= base_a);
   endfunction
 
+  // Tile bytes of a layer, output groups times row groups of section 7.4
+  function automatic longint tile_bytes(int cin, int cout, int k, int d);
+    longint out_groups = (cout + Dim - 1) / Dim;
+    longint row_groups;
+    if (cin < 1) return 0;
+    if (cin >= Dim) row_groups = k * ((cin + Dim - 1) / Dim);
+    else if (d == 1) row_groups = (k + Dim / cin - 1) / (Dim / cin);
+    else row_groups = k;
+    return out_groups * row_groups * Dim * Dim;
+  endfunction
+
   // Program rules, written out from the model image definition
   function automatic bit program_ok(longint addr, output int max_samples);
     cgn_model_hdr_t hdr = cgn_model_hdr_t'(read_beat(addr));
@@ -225,6 +246,7 @@ module tb_cgn_mtab;
     if (hdr.weight_bytes % 32 != 0) ok = 1'b0;
     if (hdr.weight_addr % 32 != 0) ok = 1'b0;
     if (hdr.weight_addr[63:40] != '0) ok = 1'b0;
+    if (longint'(hdr.weight_addr[39:0]) + longint'(hdr.weight_bytes) > AddrLimit) ok = 1'b0;
 
     steps_in  = Cfg.MaxSamples;
     product   = 1;
@@ -259,6 +281,14 @@ module tb_cgn_mtab;
         if (k != 1 || s != 1 || d != 1 || p != 0) ok = 1'b0;
       end
       if (rec.residual && cout < Dim) ok = 1'b0;
+
+      // parameter block and tiles inside the weight image
+      if (rec.param_off % 32 != 0 || rec.tile_off % 32 != 0) ok = 1'b0;
+      if (longint'(rec.param_off) + ParamBytes > longint'(hdr.weight_bytes)) ok = 1'b0;
+      if (longint'(rec.tile_off) + tile_bytes(cin, cout, k, d) > longint'(hdr.weight_bytes)) begin
+        ok = 1'b0;
+      end
+
       if (s < 1) s = 1;
       steps_out = (steps_in + s - 1) / s;
       product   = product * s;
@@ -362,17 +392,15 @@ module tb_cgn_mtab;
     int layers = $urandom_range(1, 6);
     int cin = 1;
     longint steps = Cfg.MaxSamples;
-    int fault = ($urandom_range(0, 9) < 2) ? $urandom_range(1, 17) : 0;
+    int fault = ($urandom_range(0, 9) < 2) ? $urandom_range(1, 21) : 0;
     int crc_fault = ($urandom_range(0, 9) < 2) ? $urandom_range(15, 16) : 0;
     int fault_layer = $urandom_range(0, layers - 1);
-    longint weight_beats = $urandom_range(0, 160);
+    longint weight_need = ParamBytes;
+    longint weight_beats;
     bit [31:0] crc;
 
     img.addr         = image_next + 32 * $urandom_range(0, 200);
     image_next       = img.addr + 2048;
-    img.weight_addr  = weight_next + 32 * $urandom_range(0, 200);
-    img.weight_bytes = 32 * weight_beats;
-    weight_next      = img.weight_addr + img.weight_bytes + 4096;
     img.layers       = layers;
     img.input_scale  = 16'($urandom);
 
@@ -402,6 +430,8 @@ module tb_cgn_mtab;
           k = $urandom_range(1, 15);
           s = $urandom_range(1, 3);
           d = $urandom_range(1, 8);
+          // Kernels are shortened to keep the weight image, which every VERIFY reads, short
+          while (k > 1 && tile_bytes(cin, cout, k, d) > RandomTileCap) k--;
           rec.pad = 8'($urandom_range(0, (k - 1) * d));
         end
         rec.kernel   = 4'(k);
@@ -421,6 +451,17 @@ module tb_cgn_mtab;
           rec.res_base = 20'(rand_base(fm_bytes(cout, steps)));
           rec.dw_base  = 20'(rand_base(2 * Cfg.AccDepth * row_bytes(cin)));
         end
+
+        // Parameter blocks and tiles of all layers share the start of the image
+        rec.param_off = 32'(32 * $urandom_range(0, 8));
+        rec.tile_off  = 32'(32 * $urandom_range(0, 8));
+        if (longint'(rec.param_off) + ParamBytes > weight_need) begin
+          weight_need = longint'(rec.param_off) + ParamBytes;
+        end
+        if (longint'(rec.tile_off) + tile_bytes(cin, cout, k, d) > weight_need) begin
+          weight_need = longint'(rec.tile_off) + tile_bytes(cin, cout, k, d);
+        end
+
         if (l == fault_layer) begin
           unique case (fault)
             1:  rec.kernel = 0;
@@ -459,6 +500,8 @@ module tb_cgn_mtab;
                 default: rec.dw_base = rec.in_base;
               endcase
             end
+            18: rec.param_off[$urandom_range(0, 4)] = 1'b1;
+            19: rec.tile_off[$urandom_range(0, 4)] = 1'b1;
             default: begin
             end
           endcase
@@ -475,8 +518,16 @@ module tb_cgn_mtab;
       };
     end
 
-    // weights
-    for (longint b = 0; b < weight_beats; b++) begin
+    // Weights, one beat short of what the layers need under fault 20. Beats after
+    // the first 160 stay zero to bound the memory of the run.
+    weight_beats = weight_need / 32;
+    if (fault == 20) weight_beats--;
+    else weight_beats += $urandom_range(0, 3);
+
+    img.weight_addr  = weight_next + 32 * $urandom_range(0, 200);
+    img.weight_bytes = 32 * weight_beats;
+    weight_next      = img.weight_addr + img.weight_bytes + 4096;
+    for (longint b = 0; b < weight_beats && b < 160; b++) begin
       mem[(img.weight_addr>>5)+b] = {
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
       };
@@ -503,6 +554,7 @@ module tb_cgn_mtab;
     hdr.weight_bytes = 32'(img.weight_bytes);
     hdr.weight_addr = 64'(img.weight_addr);
     if (fault == 17) hdr.weight_addr[$urandom_range(40, 63)] = 1'b1;
+    if (fault == 21) hdr.weight_addr = 64'(AddrLimit - img.weight_bytes + 32);
     mem[img.addr>>5] = 256'(hdr);
 
     img.prog_ok = program_ok(img.addr, img.max_samples);
@@ -543,6 +595,7 @@ module tb_cgn_mtab;
   int unsigned      n_prog_reads;
   int unsigned      n_qual_reads;
   int unsigned      n_both;
+  int unsigned      n_verified;
 
   function automatic void model_reset();
     for (int s = 0; s < NumSlots; s++) begin
@@ -565,8 +618,10 @@ module tb_cgn_mtab;
     m_result[m_eng_slot] = r;
     n_result[r]++;
     if (r == LoadResultOk) begin
-      if (m_eng_verify) m_verified[m_eng_slot] = 1'b1;
-      else begin
+      if (m_eng_verify) begin
+        m_verified[m_eng_slot] = 1'b1;
+        n_verified++;
+      end else begin
         m_loaded[m_eng_slot] = 1'b1;
         m_image[m_eng_slot]  = m_pending_image[m_eng_slot];
       end
@@ -762,6 +817,10 @@ module tb_cgn_mtab;
           else if (m_loaded[s] && m_result[s] != LoadResultRunning && roll < 80)
             d_cmd_op = SlotCmdVerify;
           else if (roll < 90) d_cmd_op = SlotCmdVerify;
+          // A running LOAD or VERIFY is erased only by the random commands above,
+          // because a VERIFY reads at least the 8,448 bytes of a parameter block
+          // and few would finish
+          else if (m_result[s] == LoadResultRunning) d_cmd_op = SlotCmdVerify;
           else d_cmd_op = SlotCmdErase;
         end
         SlotValid: d_cmd_op = (roll < 25) ? SlotCmdRetire : SlotCmdActivate;
@@ -954,12 +1013,13 @@ module tb_cgn_mtab;
     // load client, a burst issued one cycle after its request at the earliest
     if (held.size() != 0 && bursts.size() < 4) issue_burst();
     if (load_req_valid && load_req_ready) begin
+      bit in_page = (load_req.addr & 40'hFFF) + 32 * load_req.beats <= 4096;
       check(load_req.addr[4:0] == '0 && load_req.beats != '0 && load_req.ctx == '0,
             "load request shape");
-      check((load_req.addr & 40'hFFF) + 32 * load_req.beats <= 4096, "load request crosses 4 KiB");
+      check(in_page, "load request crosses 4 KiB");
       // A request that leaves its 4 KiB page has already failed, and is not served, because a
       // corrupt length could otherwise queue bursts without bound
-      if ((load_req.addr & 40'hFFF) + 32 * load_req.beats <= 4096) begin
+      if (in_page) begin
         split_request(longint'(load_req.addr), int'(load_req.beats));
       end
       beats_asked += longint'(load_req.beats);
@@ -1041,19 +1101,38 @@ module tb_cgn_mtab;
     return rec;
   endfunction
 
-  // Image of the given layers. The record bit is set in layer 1.
+  // Image of the given layers. The record bit is set in layer 1. A negative beat
+  // count gives the smallest image that holds every parameter block and tile, and
+  // a negative address places the image after the last one.
   function automatic int chain_image(cgn_layer_t rec[$], int crc_fault, int header_bit,
-                                     int record_bit, int weight_beats);
+                                     int record_bit, longint weight_beats,
+                                     longint weight_addr = -1);
     image_t         img;
     cgn_model_hdr_t hdr;
     bit     [255:0] word;
     bit     [ 31:0] crc = '1;
+    bit             sized;
 
+    if (weight_beats < 0) begin
+      longint need = 0;
+      foreach (rec[l]) begin
+        longint param_end = longint'(rec[l].param_off) + ParamBytes;
+        longint tile_end = longint'(rec[l].tile_off) +
+                           tile_bytes(rec[l].cin, rec[l].cout, rec[l].kernel, rec[l].dilation);
+        if (param_end > need) need = param_end;
+        if (tile_end > need) need = tile_end;
+      end
+      weight_beats = (need + 31) / 32;
+    end
+
+    // Weights at a given address are left as they are, because such images may share
+    // memory, and an image too large for its CRC must end PROGRAM
+    sized            = (weight_beats <= 65536);
     img.addr         = image_next;
     image_next       = image_next + 2048;
-    img.weight_addr  = weight_next;
+    img.weight_addr  = (weight_addr >= 0) ? weight_addr : weight_next;
     img.weight_bytes = 32 * weight_beats;
-    weight_next      = weight_next + 4096 * ((img.weight_bytes + 4095) / 4096);
+    if (weight_addr < 0) weight_next = weight_next + 4096 * ((img.weight_bytes + 4095) / 4096);
     img.layers       = rec.size();
     img.input_scale  = 16'h0100;
 
@@ -1068,7 +1147,7 @@ module tb_cgn_mtab;
       mem[(img.addr+1056+32*b)>>5] = word;
       for (int i = 0; i < 32; i++) crc = crc_byte(crc, word[8*i+:8]);
     end
-    for (int b = 0; b < weight_beats; b++) begin
+    for (longint b = 0; sized && weight_addr < 0 && b < weight_beats; b++) begin
       mem[(img.weight_addr>>5)+b] = {
         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
       };
@@ -1080,7 +1159,7 @@ module tb_cgn_mtab;
     hdr.array_dim    = 8'(Dim);
     hdr.input_scale  = img.input_scale;
     hdr.prog_crc     = ~crc ^ ((crc_fault == 15) ? 32'h1 : 32'h0);
-    hdr.weight_crc   = crc_beats(img.weight_addr, weight_beats) ^
+    hdr.weight_crc   = (sized ? crc_beats(img.weight_addr, weight_beats) : 32'h0) ^
                        ((crc_fault == 16) ? 32'h8000 : 32'h0);
     hdr.weight_bytes = 32'(img.weight_bytes);
     hdr.weight_addr  = 64'(img.weight_addr);
@@ -1097,7 +1176,7 @@ module tb_cgn_mtab;
   // stride 3, and the final layer reads the middle layer's output.
   function automatic int directed_image(cgn_layer_t middle, longint l0_in, longint final_out,
                                         int crc_fault, int header_bit, int record_bit,
-                                        int weight_beats = 2);
+                                        longint weight_beats = -1);
     cgn_layer_t rec[$];
 
     rec.push_back(plain_layer(OpConv, 1, 3, 3, 1'b0));
@@ -1124,7 +1203,35 @@ module tb_cgn_mtab;
     rec[1].out_base = under_test.in_base;
     rec[0].out_base = rec[1].in_base;
     rec[3].in_base  = under_test.out_base;
-    return chain_image(rec, 0, -1, -1, 2);
+    return chain_image(rec, 0, -1, -1, -1);
+  endfunction
+
+  // Four layers with layer 2 under test, behind strides 3 and 6 so that its maps of
+  // up to 2 x ArrayDim channels fit below the staging area at either array size.
+  // The other layers keep their parameter blocks and tiles at offset 0.
+  function automatic int bound_image(int cin, int cout, int kernel, int dilation,
+                                     longint param_off, longint tile_off, longint weight_bytes,
+                                     longint weight_addr = -1);
+    longint     steps = ((longint'(Cfg.MaxSamples) + 2) / 3 + 5) / 6;
+    longint     l0_out = align_up(fm_bytes(3, (longint'(Cfg.MaxSamples) + 2) / 3));
+    longint     l2_in = align_up(fm_bytes(cin, steps));
+    cgn_layer_t rec[$];
+
+    rec.push_back(plain_layer(OpConv, 1, 3, 3, 1'b0));
+    rec.push_back(plain_layer(OpConv, 3, cin, 6, 1'b0));
+    rec.push_back(plain_layer(OpConv, cin, cout, 1, 1'b0));
+    rec.push_back(plain_layer(OpConv, cout, 5, 1, 1'b0));
+    rec[0].out_base  = 0;
+    rec[1].in_base   = 0;
+    rec[1].out_base  = 20'(l0_out);
+    rec[2].in_base   = 20'(l0_out);
+    rec[2].out_base  = 20'(l0_out + l2_in);
+    rec[3].in_base   = 20'(l0_out + l2_in);
+    rec[2].kernel    = 4'(kernel);
+    rec[2].dilation  = 4'(dilation);
+    rec[2].param_off = 32'(param_off);
+    rec[2].tile_off  = 32'(tile_off);
+    return chain_image(rec, 0, -1, -1, weight_bytes / 32, weight_addr);
   endfunction
 
   int               d_case_image   [$];
@@ -1363,6 +1470,67 @@ module tb_cgn_mtab;
     rec.residual = 1'b0;
     rec.res_base = 20'(short_in + short_dw - Dim);
     add_case(short_image(rec, short_in), LoadResultOk, "overlap with residual clear");
+
+    weight_bound_cases();
+  endfunction
+
+  // Layer 2 has cout = ArrayDim + 1, two output groups. With cin = 3A/8 a row group
+  // holds P = 2 taps, so a kernel of 5 takes 3 row groups at dilation 1, where
+  // ceil(k x cin / A) would give 2, and 5 at dilation 2.
+  function automatic void weight_bound_cases();
+    int     wide = Dim + 1;
+    int     narrow = 3 * Dim / 8;
+    int     kernel[3] = '{3, 5, 5};
+    int     dilation[3] = '{2, 1, 2};
+    int     cin[3] = '{wide, narrow, narrow};
+    string  name[3] = '{"cin >= A", "cin < A at dilation 1", "cin < A at dilation 2"};
+    longint tiles;
+    longint size;
+
+    // parameter block at the end of the image
+    tiles = tile_bytes(wide, wide, 1, 1);
+    size  = ((tiles > ParamBytes) ? tiles : ParamBytes) + 64;
+    add_case(bound_image(wide, wide, 1, 1, size - ParamBytes, 0, size), LoadResultOk,
+             "parameter block ending at the image end");
+    add_case(bound_image(wide, wide, 1, 1, size - ParamBytes + 32, 0, size), LoadResultProgram,
+             "parameter block one beat past the image end");
+
+    // tiles at the end of the image, for each kind of row group
+    for (int c = 0; c < 3; c++) begin
+      tiles = tile_bytes(cin[c], wide, kernel[c], dilation[c]);
+      size  = ((tiles > ParamBytes) ? tiles : ParamBytes) + 64;
+      add_case(bound_image(cin[c], wide, kernel[c], dilation[c], 0, size - tiles, size),
+               LoadResultOk, $sformatf("tiles ending at the image end, %s", name[c]));
+      add_case(bound_image(cin[c], wide, kernel[c], dilation[c], 0, size - tiles + 32, size),
+               LoadResultProgram, $sformatf("tiles one beat past the image end, %s", name[c]));
+    end
+
+    // offsets a beat inside the bounds, then off the beat grid
+    tiles = tile_bytes(wide, wide, 3, 2);
+    size  = ((tiles > ParamBytes) ? tiles : ParamBytes) + 64;
+    add_case(bound_image(wide, wide, 3, 2, 32, size - tiles - 32, size), LoadResultOk,
+             "offsets a beat inside the image");
+    add_case(bound_image(wide, wide, 3, 2, 33, size - tiles - 32, size), LoadResultProgram,
+             "param_off 1 byte off the beat grid");
+    add_case(bound_image(wide, wide, 3, 2, 48, size - tiles - 32, size), LoadResultProgram,
+             "param_off 16 bytes off the beat grid");
+    add_case(bound_image(wide, wide, 3, 2, 32, size - tiles - 31, size), LoadResultProgram,
+             "tile_off 1 byte off the beat grid");
+    add_case(bound_image(wide, wide, 3, 2, 32, size - tiles - 16, size), LoadResultProgram,
+             "tile_off 16 bytes off the beat grid");
+
+    // image end against the 40-bit address space
+    add_case(bound_image(wide, wide, 3, 2, 0, 0, size, AddrLimit - size), LoadResultOk,
+             "image ending at 2^40");
+    add_case(bound_image(wide, wide, 3, 2, 0, 0, size, AddrLimit - size + 32), LoadResultProgram,
+             "image ending one beat past 2^40");
+    add_case(bound_image(wide, wide, 3, 2, 0, 0, size, AddrLimit / 2 - size + 32), LoadResultOk,
+             "image ending one beat past 2^39");
+
+    // Last, because a block that missed the rule would read all 4 GiB
+    size = (64'd1 << 32) - 32;
+    add_case(bound_image(wide, wide, 3, 2, 0, 0, size, AddrLimit - size + 32), LoadResultProgram,
+             "image of 4 GiB less a beat ending one beat past 2^40");
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1376,6 +1544,7 @@ module tb_cgn_mtab;
     force_cmd   = 1'b0;
     script_valid = 1'b0;
     n_both      = 0;
+    n_verified  = 0;
     n_directed  = 0;
     image_next  = 64'h10_0000_0000;
     weight_next = 64'h40_0000_0000;
@@ -1411,6 +1580,7 @@ module tb_cgn_mtab;
     $display("commands: ok %0d refused %0d busy %0d range %0d, empty events %0d", n_cmd[0],
              n_cmd[1], n_cmd[2], n_cmd[3], n_empty);
     $display("reads: program %0d quality %0d", n_prog_reads, n_qual_reads);
+    $display("verifies passed: %0d", n_verified);
     $display("verifies with a broken rule and a CRC that differs: %0d, directed cases: %0d", n_both,
              n_directed);
     $display("erased runs: %0d, load reads after the ERASE: %0d", n_aborts, n_late_reads);
@@ -1424,7 +1594,7 @@ module tb_cgn_mtab;
           n_result[LoadResultBus] > 0 && n_result[LoadResultAborted] > 0,
       "result coverage");
     check(n_cmd[CmdResultBusy] > 0 && n_cmd[CmdResultRange] > 0 && n_empty > 0, "command coverage");
-    check(n_both > 0 && n_directed == 24, "VERIFY rule coverage");
+    check(n_both > 0 && n_directed == 41, "VERIFY rule coverage");
     check(n_prog_reads > 100 && n_qual_reads > 100, "read coverage");
     for (int s = 0; s < NumSlots; s++) check(m_refs[s] == 0 && !m_eng_busy, "drained");
 
