@@ -1,6 +1,6 @@
 // =============================================================================
 // cgn_mtab_check.sv
-// Layer program field and region checks
+// Layer program field, region and weight image checks
 // =============================================================================
 
 module cgn_mtab_check

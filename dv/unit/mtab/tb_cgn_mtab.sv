@@ -1270,6 +1270,8 @@ module tb_cgn_mtab;
       check(slot_load_result[0] == d_case_expected[c], $sformatf(
             "%s: VERIFY ended %s, expected %s", d_case_name[c], slot_load_result[0].name(),
             d_case_expected[c].name()));
+      $display("case %0d %s: %s, expected %s", c, d_case_name[c], slot_load_result[0].name(),
+               d_case_expected[c].name());
       n_directed++;
     end
   endtask
