@@ -752,14 +752,17 @@ Reserved record or weight_addr bits end PROGRAM      ``mtab``,                  
                                                      ``model_selftest``
 A broken rule with a CRC that differs ends PROGRAM   ``mtab``,                    none
                                                      ``model_selftest``
-Depthwise region over the residual region ends     ``mtab``,                    none
+Depthwise region over the residual region ends       ``mtab``,                    none
 PROGRAM                                              ``model_selftest``
-param_off or tile_off off the 32-byte grid ends      ``weight_bounds``,           none
-PROGRAM                                              ``model_selftest``
-Parameter block or tiles past weight_bytes end       ``weight_bounds``,           none
-PROGRAM, ending at weight_bytes passes               ``model_selftest``
-Weight image past 2^40 ends PROGRAM, ending at       ``weight_bounds``,           none
-2^40 passes                                          ``model_selftest``
+Image ending above 2^40 ends PROGRAM, ending at      ``mtab``,                    none
+2^40 passes                                          ``weight_bounds``,
+                                                     ``model_selftest``
+param_off or tile_off off the 32-byte grid ends      ``mtab``,                    none
+PROGRAM                                              ``weight_bounds``,
+                                                     ``model_selftest``
+Parameter block or tiles past weight_bytes end       ``mtab``,                    none
+PROGRAM, ending at weight_bytes passes               ``weight_bounds``,
+                                                     ``model_selftest``
 Chunks in the ring dispatch after RETIRE with SLOT   ``retire_queued``,           ``cp_cmd_status_slot``
                                                      ``slot_churn``
 Model VERIFY rules agree with sections 7.2 and 7.3   review, ``model_selftest``   none
@@ -783,7 +786,18 @@ four-layer program at both array sizes with one layer of each row-group case. It
 one input channel fewer than half of ArrayDim, has four row groups where the undilated rule would give two. Each
 layer's tiles pass when they end at weight_bytes and give PROGRAM one beat further, and the same holds for a
 parameter block and for an image that ends at 2^40. Offsets 1, 8 and 16 bytes off the grid give PROGRAM, and offsets
-one beat up pass. The ``mtab`` testbench has no case of these three rules.
+one beat up pass.
+
+The weight image bounds of section 7.3 are checked by ``mtab`` at both array sizes. The parameter block and the
+tiles of one layer are each placed to end exactly at weight_bytes, which must pass, and one beat past it, which must
+give PROGRAM. The tile cases cover the three row-group rows of section 7.4 with two output groups, and the narrow
+case at dilation 1 uses cin = 3A/8 and a kernel of 5, so that ceil(k / P) = 3 differs from both k and
+ceil(k x cin / A). param_off and tile_off are also moved off the beat grid by 1 and by 16 bytes from a layout with a
+beat to spare, and the image is placed to end at 2^40, one beat past 2^40, one beat past 2^39 and, as an image of 4
+GiB less a beat, one beat past 2^40. Random images place every layer's block and tiles at offsets of at most 256
+bytes in an image just large enough for them, and break one of the three rules in about one image in 25. Their
+kernels are shortened where needed to keep a layer's tiles within 16 KiB, because every VERIFY reads the whole
+image.
 
 4.5 DMA and AXI
 ---------------
@@ -1099,7 +1113,7 @@ VERIFY refused after a failed LOAD                            7.1        ``slot_
 A failed VERIFY can be repeated                               7.1        ``slot_matrix``, ``err_matrix``         yes
 VERIFY clears verified, a failed VERIFY leaves it clear       7.1        ``reverify``, ``slot_cmds``             traced
 ERASE of a running LOAD or VERIFY, BUSY until ABORTED         7.1        ``slot_matrix``, ``axi_stress``         yes
-Aborted LOAD or VERIFY reads one burst at most, no stale data 7.1        ``abort_reload``, every test (DRAM      added
+Aborted LOAD or VERIFY reads one burst at most, none stale    7.1        ``abort_reload``, every test (DRAM      added
                                                                          model)
 RETIRE gives EMPTY when the references reach zero             7.1        ``retire_busy``, ``retire_queued``      yes
 VERIFY rules, PROGRAM ahead of CRC                            7.3        ``mtab``, ``dw_stride_reject``          yes
