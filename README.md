@@ -143,7 +143,7 @@ following table (`syn/README.md`, sections 5 to 7).
 |------|------:|------:|-------:|---------------------------:|-------------|
 | cgn_regs, RTL before 9660855 | 4,270 | 741 | 0 | +706 | `make synth-cgn_regs` |
 | cgn_cmd | 25,648 | 4,988 | 0 | +261 | `make synth-cgn_cmd` |
-| cgn_mtab | 17,271 | 1,918 | 52 | +426 | `make synth-cgn_mtab` |
+| cgn_mtab | 18,355 | 2,037 | 52 | +482 | `make synth-cgn_mtab` |
 | cgn_sig | 71,623 | 11,929 | 0 | +1,148 | `make synth-cgn_sig` |
 | cgn_dma, RTL before 993c2dc | 48,778 | 8,755 | 29 | +1,068 | `make synth-cgn_dma` |
 | cgn_spad | 224,237 | 11,322 | 128 | +1,287 | `make synth-cgn_spad` |
@@ -160,20 +160,24 @@ following table (`syn/README.md`, sections 5 to 7).
 
 The units and blocks that `make pnr` has routed at the place-and-route size with the present constraints are given in
 the following table. cgn_regs, cgn_cmd, cgn_mtab and cgn_seq were laid out whole, and the others are blocks of larger
-units, routed on M2 to M5 except cgn_mxu_row, which was routed on M2 to M7 before the block flow (`syn/README.md`,
-sections 10 and 11). Slack is that of data paths, and the RTL column names a commit of main that holds the routed RTL
-of the unit.
+units, routed on M2 to M5 (`syn/README.md`, sections 10 and 11). Slack is that of data paths, and the RTL column names
+the commit of main that was routed.
+
+Every row except cgn_mtab routes the synthesized RTL of the present commit. Between the commit of each row and now,
+the RTL of those units changed only in assertions, in the simulation-only hand-off checker of cgn_sig and in the way
+cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values. cgn_mtab was routed before the
+overlap, reserved-field and weight-image rules of VERIFY and must be routed again.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
-| cgn_regs | 5,858 | 748.7 | 0 | +566 | +64 | +820 | +25 | 0 | 6fe9d87 | `make pnr UNIT=cgn_regs` |
+| cgn_regs | 6,046 | 750.4 | 0 | +682 | +65 | +841 | +26 | 0 | 15c25e1 | `make pnr UNIT=cgn_regs NUM_CORES=2` |
 | cgn_cmd | 30,696 | 4,214.4 | 0 | +294 | +66 | +654 | +25 | 0 | a2a429a | `make pnr UNIT=cgn_cmd NUM_CORES=3` |
 | cgn_mtab | 22,792 | 7,456.4 | 52 | +171 | +67 | +574 | +21 | 0 | 5b8a888 | `make pnr UNIT=cgn_mtab` |
 | cgn_seq | 34,768 | 4,596.0 | 0 | +530 | +67 | +936 | +22 | 0 | 4b48d96 | `make pnr UNIT=cgn_seq` |
-| cgn_mxu_row | 13,331 | 1,705.2 | 0 | +720 | +69 | +1,255 | +28 | 0 | fe922f6 | `make pnr UNIT=cgn_mxu_row` |
-| cgn_mxu_acc | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | c4e3fd2 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=2` |
+| cgn_mxu_row | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_acc | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
 | cgn_dma_tile | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | a2a429a | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
-| cgn_dma_wr | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | c4e3fd2 | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
+| cgn_dma_wr | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | a2a429a | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
 | cgn_spad_win | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | ff92f81 | `make pnr UNIT=cgn_spad_win NUM_CORES=2` |
 | cgn_vpu_lane | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | 8750d4e | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
 | cgn_vpu_dw_lane | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | 13c2600 | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
@@ -191,11 +195,16 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 
 ## 5 Known issues
 
-- Layout is incomplete, so release 1.0 is not declared. cgn_sig (47,645 cells, not attempted), the blocks cgn_beam_search
-  and cgn_beam_queue (stopped in detailed routing), cgn_mxu_row on the block flow and the rest of the units laid out in
-  parts are not routed, and cgn_mtab and cgn_regs were routed on older RTL (`syn/README.md`, section 11).
+- Layout is incomplete, so release 1.0 is not declared. cgn_mtab must be routed again on its present RTL. cgn_sig,
+  laid out in parts, has reached floorplan only. The blocks cgn_beam_search and cgn_beam_queue and the rest of cgn_vpu,
+  cgn_beam, cgn_dma and cgn_spad around their blocks are not routed (`syn/README.md`, section 11).
+- The rest of cgn_mxu around its routed blocks failed hold at clock tree synthesis (`make pnr UNIT=cgn_mxu
+  NUM_CORES=4`, first attempt). Repair reached its buffer limit at -301 ps (-328 ps before repair) on the input skew
+  registers of the array, because the register tree is 10 to 11 buffers deep against 4 to the block clock pins and no
+  balancing delay was inserted (`syn/README.md`, section 11.3).
 - cgn_trace has not passed `make pnr UNIT=cgn_trace`. Its third attempt, with macro rows and a clock leaf buffer per
-  macro, closed hold at clock tree synthesis (+28 ps at BC) and global routing, but detailed routing has not been run.
+  macro, closed hold at clock tree synthesis (+28 ps at BC) and global routing, again on 15c25e1, but detailed routing
+  has not been run.
 - cgn_vpu is above cgn_mxu at the place-and-route size, with 203,632 cells in its lanes alone (`make synth-cgn_vpu`),
   because the depthwise engine keeps its own requantizers for throughput.
 - The float64 decoder check passes by a small margin, 497 of 507 chunks (98.03 %) in `make test`, because ten chunks

@@ -84,7 +84,7 @@ This is against the goal of cgn_vpu sitting near cgn_mxu. At 16 lanes it holds 3
 |------|------:|------:|-------:|---------------------------:|-------------:|--------------:|--------|
 | cgn_regs | 4,270 | 741 | 0 | +706 | 0 | +706 | `make synth-cgn_regs` |
 | cgn_cmd | 25,648 | 4,988 | 0 | +261 | 0 | +261 | `make synth-cgn_cmd` |
-| cgn_mtab | 17,271 | 1,918 | 52 | +426 | 0 | +426 | `make synth-cgn_mtab` |
+| cgn_mtab | 18,355 | 2,037 | 52 | +482 | 0 | +482 | `make synth-cgn_mtab` |
 | cgn_sig | 71,623 | 11,929 | 0 | +1,148 | 0 | +1,148 | `make synth-cgn_sig` |
 | cgn_dma | 48,778 | 8,755 | 29 | +1,068 | 0 | +1,068 | `make synth-cgn_dma` |
 | cgn_spad | 224,237 | 11,322 | 128 | +1,287 | 0 | +1,287 | `make synth-cgn_spad` |
@@ -260,29 +260,30 @@ The blocks below were routed alone on this flow, each with `make pnr UNIT=<block
 
 | Block | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | Run time (min) | Peak memory (MB) | Make command |
 |---|---|---:|---:|---:|---:|---:|---:|---:|---:|---:|---:|---|
-| cgn_mxu_acc | cgn_mxu | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | 28.4 | 3,717 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=2` |
-| cgn_dma_wr | cgn_dma | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | 41.4 | 3,540 | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
+| cgn_mxu_row | cgn_mxu | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | 115.7 | 4,125 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_acc | cgn_mxu | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | 142.0 | 3,278 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
+| cgn_dma_wr | cgn_dma | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | 48.8 | 3,479 | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
 | cgn_spad_win | cgn_spad | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | 33.3 | 4,605 | `make pnr UNIT=cgn_spad_win NUM_CORES=2` |
 | cgn_vpu_lane | cgn_vpu | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | 13.9 | 2,205 | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
 | cgn_vpu_dw_lane | cgn_vpu | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | 35.7 | 3,400 | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
 | cgn_dma_tile | cgn_dma | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | 136.8 | 8,550 | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
 
-Every block closes timing at both corners with no router violation. cgn_spad_win was laid out at the `CGN_LAYOUT_SPAD` configuration of its unit. The area of cgn_mxu_acc includes its 2,715.3 um2 of register files. The first run of cgn_mxu_acc, with the 2 um macro halos of the units, stopped in global routing with 818 overflows and is described in section 10.6. cgn_vpu_dw_lane ran on one core beside a CI run. No abstract has been written from these runs, because that is done by the run of the unit.
+Every block closes timing at both corners with no router violation. cgn_spad_win was laid out at the `CGN_LAYOUT_SPAD` configuration of its unit. The area of cgn_mxu_acc includes its 2,715.3 um2 of register files. The first run of cgn_mxu_acc, with the 2 um macro halos of the units, stopped in global routing with 818 overflows and is described in section 10.6. cgn_vpu_dw_lane ran on one core beside a CI run. cgn_mxu_row, cgn_mxu_acc and cgn_dma_wr were routed again on the RTL of 15c25e1 and a2a429a beside other layouts, so their run times are long, and cgn_mxu_acc and cgn_dma_wr gave the figures of their earlier runs. The abstracts of cgn_mxu_row and cgn_mxu_acc were written from their final stage by the run of cgn_mxu (section 11.3), and no other abstract has been written from these runs.
 
 ### 10.6 Limits
 
 The points below can stop a unit from routing or from passing. The first two have been settled in part by the routes of section 10.5, and the others have not been tried by a route yet.
 
-1. The blocks routed before this method, or being routed while it was written (cgn_mxu_row, cgn_mxu_acc, cgn_vpu_lane and cgn_vpu_dw_lane), have the unit grid with M6 straps and signal routing up to M7. Read as macros they would block M6 and M7 and offer their power pins on M6, so each must be routed again on this flow before its unit can be. cgn_mxu_acc, cgn_vpu_lane and cgn_vpu_dw_lane have been routed again (section 10.5), the two lanes with about the same slack as on M2 to M7, and cgn_mxu_row has not. Its earlier route (`make pnr UNIT=cgn_mxu_row`, figures in section 4.4 of the README) still shows that it closes alone. The first detailed route of that run was stopped when the machine ran out of memory, and the flow was resumed from the stored global route of the same run. It took 2 hours 16 minutes and 4.4 GB up to the stop and 40 minutes after it.
-2. A block routes on M2 to M5 only. This stopped the first run of cgn_mxu_acc (`make pnr UNIT=cgn_mxu_acc NUM_CORES=2` with 2 um halos) in global routing with 818 overflows. The flow's congestion report places every one of them over a register file or in its halo, most of them horizontal at zero capacity, because the register files block M1 to M4 and M6 is not available. The macro placer had set the register files side by side with 4 um channels and their pin edges facing in pairs. With the 8 um channels of section 10.1 the block routed. The blocks without macros, cgn_dma_wr, cgn_spad_win, cgn_vpu_lane and cgn_vpu_dw_lane, routed on M2 to M5 at the common `CORE_UTILIZATION` of 40 percent. cgn_mxu_row was routed at 13,331 cells on M2 to M7 and has not been tried on M2 to M5.
+1. The blocks routed before this method, or being routed while it was written (cgn_mxu_row, cgn_mxu_acc, cgn_vpu_lane and cgn_vpu_dw_lane), have the unit grid with M6 straps and signal routing up to M7. Read as macros they would block M6 and M7 and offer their power pins on M6, so each must be routed again on this flow before its unit can be. All four have been routed again on this flow (section 10.5), with about the same slack as on M2 to M7. cgn_mxu_row has 13,088 cells on M2 to M5 against 13,331 on M2 to M7.
+2. A block routes on M2 to M5 only. This stopped the first run of cgn_mxu_acc (`make pnr UNIT=cgn_mxu_acc NUM_CORES=2` with 2 um halos) in global routing with 818 overflows. The flow's congestion report places every one of them over a register file or in its halo, most of them horizontal at zero capacity, because the register files block M1 to M4 and M6 is not available. The macro placer had set the register files side by side with 4 um channels and their pin edges facing in pairs. With the 8 um channels of section 10.1 the block routed. The blocks without macros, cgn_dma_wr, cgn_spad_win, cgn_vpu_lane and cgn_vpu_dw_lane, routed on M2 to M5 at the common `CORE_UTILIZATION` of 40 percent. cgn_mxu_row routed on M2 to M5 at the same utilization.
 3. The macro placer did not finish cgn_vpu (32 blocks and 124 register files) within 41 minutes on one core, and the run was stopped. It was still placing the 34 macros of cgn_beam and the 23 of cgn_dma after 15 minutes when these figures were taken, and cgn_spad had not started its floorplan. A fixed macro placement (`MACRO_PLACEMENT_TCL`) or more cores may be needed.
 4. The rest of cgn_vpu has 35,872 cells at floorplan, of which 8,033 are tie cells on constant inputs of the macros and lanes, and cgn_beam_search has 34,848, of which 2,838 are tie cells. Both are at the top of what one run can route here.
-5. Clock tree synthesis of a unit ends at the clock pin of each block and does not see the block's insertion delay, which the block model adds to its arcs. Paths into and out of blocks may need more hold repair than in a flat unit.
+5. Clock tree synthesis of a unit ends at the clock pin of each block and does not see the block's insertion delay, which the block model adds to its arcs. Paths into and out of blocks may need more hold repair than in a flat unit. The first run of the rest of cgn_mxu failed this way (section 11.3).
 6. A release run (`PNR_BLOCK_STAGE` finish) merges the GDS of every block into the unit, so every block must have finished first.
 
 ## 11 Layout status
 
-`make pnr` takes every unit at the place-and-route configuration (16 by 16 array, 64 KiB scratchpad) through the flow of sections 1 to 3, and the five largest in parts (section 10). Release 1.0 has not been declared, because not every unit has passed `make pnr`. The routed units and blocks, with their slack and the commit of the RTL that was routed, are given in section 4.4 of the README.
+`make pnr` takes every unit at the place-and-route configuration (16 by 16 array, 64 KiB scratchpad) through the flow of sections 1 to 3, and the six largest in parts (section 10). Release 1.0 has not been declared, because not every unit has passed `make pnr`. The routed units and blocks, with their slack and the commit of the RTL that was routed, are given in section 4.4 of the README.
 
 ### 11.1 Cells by unit
 
@@ -290,14 +291,14 @@ The cells of each unit at the place-and-route configuration are given in the tab
 
 | Unit | Cells | Stage | Make command |
 |---|---:|---|---|
-| cgn_regs | 5,858 | routed on older RTL (section 11.2) | `make pnr UNIT=cgn_regs` |
+| cgn_regs | 6,046 | routed | `make pnr UNIT=cgn_regs NUM_CORES=2` |
 | cgn_cmd | 30,696 | routed | `make pnr UNIT=cgn_cmd` |
 | cgn_mtab | 22,792 | routed on older RTL (section 11.2) | `make pnr UNIT=cgn_mtab` |
 | cgn_seq | 34,768 | routed | `make pnr UNIT=cgn_seq` |
-| cgn_sig | 47,645 | synthesis | `make pnr UNIT=cgn_sig PNR_STAGE=synth` |
+| cgn_sig | 47,645 | floorplan in parts, 30,414 in the block and 16,056 in the rest (section 10.4) | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
 | cgn_dma | 63,595 | synthesis | `make pnr UNIT=cgn_dma PNR_STAGE=synth` |
 | cgn_spad | 54,267 | synthesis, 64 macros | `make pnr UNIT=cgn_spad PNR_STAGE=synth` |
-| cgn_mxu | 184,988 | floorplan, +879 ps | `make pnr UNIT=cgn_mxu PNR_STAGE=floorplan` |
+| cgn_mxu | 184,988 | blocks routed, the rest failed hold at clock tree synthesis (section 11.3) | `make pnr UNIT=cgn_mxu NUM_CORES=4` |
 | cgn_vpu | not finished | synthesis under way, lanes alone 203,632 | `make pnr UNIT=cgn_vpu PNR_STAGE=floorplan` |
 | cgn_beam, one lane | 130,035 | floorplan, +583 ps | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan` |
 | cgn_trace, one lane | 51,472 | global route, cells at clock tree synthesis (section 11.4) | `make pnr UNIT=cgn_trace PNR_STAGE=grt` |
@@ -310,16 +311,20 @@ cgn_regs, cgn_cmd, cgn_mtab and cgn_seq were laid out whole. Their run times and
 
 | Unit | Run time | Peak memory | Make command |
 |---|---|---:|---|
-| cgn_regs | 84 min | 3.2 GB | `make pnr UNIT=cgn_regs` |
+| cgn_regs | 87 min on two cores beside other layouts | 3.2 GB | `make pnr UNIT=cgn_regs NUM_CORES=2` |
 | cgn_cmd | 137 min on three cores beside other layouts | 9.6 GB | `make pnr UNIT=cgn_cmd NUM_CORES=3` |
 | cgn_mtab | 112 min | 9.1 GB | `make pnr UNIT=cgn_mtab` |
 | cgn_seq | 103 min, 74 of them in detailed routing | 10.1 GB | `make pnr UNIT=cgn_seq` |
 
-Two of them were routed on RTL that has changed since. cgn_regs was routed before a ring size of 0 was refused (9660855). cgn_cmd was routed again on the RTL of a2a429a, which holds the submission ring restart on a base change and the shorter descriptor buffer, and has 1,743 cells fewer than its earlier route. cgn_mtab was routed before the overlap and reserved-field rules of VERIFY (a529493, 14 cells more at full size) the single-burst load requests (3333478) and the rule that refuses a depthwise region over the residual region (23fed5b, one more region compare).
+cgn_regs was routed again on the RTL of 15c25e1, which refuses a ring size of 0, with 188 cells more than its earlier route. cgn_cmd was routed again on the RTL of a2a429a, which holds the submission ring restart on a base change and the shorter descriptor buffer, and has 1,743 cells fewer than its earlier route. cgn_mtab was routed on RTL that has changed since, before the overlap and reserved-field rules of VERIFY (a529493, 14 cells more at full size), the single-burst load requests (3333478), the rule that refuses a depthwise region over the residual region (23fed5b, one more region compare) and the weight-image bounds of VERIFY.
 
 ### 11.3 Parts not routed
 
-No other unit or block has been routed with the present constraints. cgn_sig (47,645 cells at synthesis) has not been attempted. The blocks cgn_beam_search and cgn_beam_queue, cgn_mxu_row on the block flow, and the rest of cgn_mxu, cgn_vpu, cgn_beam, cgn_dma and cgn_spad around their blocks have not been routed, and cgn_trace has reached global routing on its third attempt (section 11.4). cgn_beam_queue (`make pnr UNIT=cgn_beam_queue NUM_CORES=2`, RTL of a2a429a) reached global routing with 30,956 instances, 4,009.8 um2 and no overflow on M2 to M5, with +24.5 ps of setup and +29.9 ps of hold slack at WC on estimated parasitics, and was stopped in detailed routing to free the machine. A run takes 14 minutes to over 2 hours on the shared machine.
+No other unit or block has been routed with the present constraints. cgn_sig has reached floorplan in parts (section 10.4), and the blocks cgn_beam_search and cgn_beam_queue and the rest of cgn_vpu, cgn_beam, cgn_dma and cgn_spad around their blocks have not been routed. cgn_trace has reached global routing on its third attempt (section 11.4). A run takes 14 minutes to over 2 hours on the shared machine.
+
+The rest of cgn_mxu (`make pnr UNIT=cgn_mxu NUM_CORES=4`, RTL of 15c25e1) read its 16 rows and 4 accumulator groups as macros from the abstracts of their final stage and stopped at clock tree synthesis. The flow built a tree of 4 buffer levels to the 20 block clock pins and of 10 to 11 levels to the 4,321 registers, and inserted no delay to balance them. Hold repair then found 3,953 failing endpoints, the worst -328 ps at the input skew registers of the array (`u_array.g_deskew`), and stopped at its buffer limit after 4,321 hold buffers with -301 ps left. This is the case of section 10.6, point 5. The block clock pins see a short tree, and the block models add the blocks' own insertion delay behind them. A tree that balances the block pins with the registers, through the clock latency of the block models or a fixed delay at the block pins, has not been tried.
+
+cgn_beam_queue (`make pnr UNIT=cgn_beam_queue NUM_CORES=2`, RTL of a2a429a) reached global routing with 30,956 instances, 4,009.8 um2 and no overflow on M2 to M5, with +24.5 ps of setup and +29.9 ps of hold slack at WC on estimated parasitics. Its detailed routing has been started three times from that stored global route and has not finished. The first was stopped to free the machine for CI. The second was ended by the kernel's out-of-memory killer after 47 minutes at 7.0 GB, when test builds beside it took the last of the memory, and the third was stopped after an hour in its first routing pass to free cores for the other layouts.
 
 ### 11.4 cgn_trace
 
@@ -342,4 +347,4 @@ The table below compares the clock trees at clock tree synthesis, with parasitic
 
 With the macro rows the macro clock pins fall within the spread of the register clock pins at both corners, and the worst hold paths before repair end at registers. Hold repair at clock tree synthesis then closed with 9,002 hold buffers (2.8 percent of the area), and the flow's run (`make pnr UNIT=cgn_trace PNR_STAGE=cts NUM_CORES=2`) ended with +476 ps setup and +84 ps hold at WC and +740 ps setup and +28 ps hold at BC on data paths. The register tree is now spread over five strips and has about 135 ps of skew at BC, against about 40 ps with the packed placement.
 
-Global routing of that run (`make pnr UNIT=cgn_trace PNR_STAGE=grt NUM_CORES=2`) routed all 55,965 nets with no overflow after four extra iterations, and its repair added 56 hold buffers. Detailed routing has not been run, so the unit has not yet passed `make pnr`. The stages to global routing took 43 minutes in all, the longest being global routing (22 minutes with its pin access and repair), and peaked at 1.9 GB.
+Global routing of that run (`make pnr UNIT=cgn_trace PNR_STAGE=grt NUM_CORES=2`) routed all 55,965 nets with no overflow after four extra iterations, and its repair added 56 hold buffers. Detailed routing has not been run, so the unit has not yet passed `make pnr`. The stages to global routing took 43 minutes in all, the longest being global routing (22 minutes with its pin access and repair), and peaked at 1.9 GB. They were run again on the RTL of 15c25e1 (`make pnr UNIT=cgn_trace PNR_STAGE=grt NUM_CORES=1`, 129 minutes on one core beside other layouts, 1.8 GB), with the same 9,002 hold buffers at clock tree synthesis, no overflow and 56 hold buffers at global routing, and their stages are kept for the detailed route.
