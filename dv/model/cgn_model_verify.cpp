@@ -61,6 +61,14 @@ uint32_t weight_crc(uint64_t addr, uint64_t bytes) {
   return crc;
 }
 
+// CRC-32 of the layer records followed by the quality table
+uint32_t program_crc(const uint8_t* bytes, unsigned layers) {
+  const uint8_t* records = bytes + kModelLayerOffset;
+  std::vector<uint8_t> program(records, records + 32 * layers);
+  program.insert(program.end(), bytes + kModelQualOffset, bytes + kModelQualOffset + 256);
+  return crc32(program.data(), program.size());
+}
+
 }  // namespace
 
 // A broken rule gives PROGRAM whatever the CRCs, as the block reads no weights then
@@ -148,10 +156,7 @@ VerifyOutcome program_check(uint64_t model_addr, const BuildCfg& cfg) {
   }
 
   // CRCs over the program and the weight image
-  const uint8_t* records = bytes + kModelLayerOffset;
-  std::vector<uint8_t> program(records, records + 32 * header.layers);
-  program.insert(program.end(), bytes + kModelQualOffset, bytes + kModelQualOffset + 256);
-  if (crc32(program.data(), program.size()) != header.prog_crc ||
+  if (program_crc(bytes, header.layers) != header.prog_crc ||
       weight_crc(header.weight_addr, header.weight_bytes) != header.weight_crc) {
     outcome.result = kLoadCrc;
     outcome.reason = "CRC";
@@ -164,10 +169,8 @@ void model_seal(uint64_t model_addr) {
   uint8_t bytes[kModelImageBytes];
   dram_read(model_addr, bytes, sizeof(bytes));
   unsigned layers = std::min<unsigned>(bytes[4], kMaxLayers);
-  std::vector<uint8_t> program(bytes + kModelLayerOffset, bytes + kModelLayerOffset + 32 * layers);
-  program.insert(program.end(), bytes + kModelQualOffset, bytes + kModelQualOffset + 256);
   ModelImage image = model_read(model_addr);
-  uint32_t crcs[2] = {crc32(program.data(), program.size()),
+  uint32_t crcs[2] = {program_crc(bytes, layers),
                       weight_crc(image.header.weight_addr, image.header.weight_bytes)};
   for (unsigned i = 0; i < 8; ++i) bytes[8 + i] = uint8_t(crcs[i / 4] >> (8 * (i % 4)));
   dram_write(model_addr, bytes, sizeof(bytes));
