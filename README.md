@@ -111,11 +111,11 @@ are given in the following table.
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
 | Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 536 of 547 (97.99 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
 | Margins of the eleven float64 misses in that run | four negative (the lane found the likelier prefix), five from 0 to 1.1e-8 nats, two below 0.001 nats | reported | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 9,911 of 9,911 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.0 % lines (5,276 of 5,329), 98.6 % branches (1,349 of 1,368); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 11,075 of 11,075 | all | `make test` (`numpy`, `check_conv.py`) |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,296 of 5,301), 99.7 % branches (1,357 of 1,361); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
-| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running | 49.3 min to the end of `make coverage` (781aae3), which failed there on a report rule fixed in a86d1f8; `make mutants` was not reached | aim of 30 min | `.ci/run` |
-| Peak of the summed resident memory of every process of that run | 4.3 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
+| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (8c0548f) | 34.6 min, every check passed | aim of 30 min | `.ci/run` |
+| Peak of the summed resident memory of every process of that run | 13.6 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
 
 ### 4.2 Formal
 
@@ -234,5 +234,5 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   normalizer saturates at 32 nats (Decoder Lanes Specification, section 2.4), by up to 1.39 nats in `make test`.
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
-- A full `.ci/run` takes over 49 minutes against the aim of 30 on this 8-core machine, because the test binaries alone
-  take about 20 minutes to build and the coverage build and runs repeat most of the test step.
+- A full `.ci/run` takes 34.6 minutes against the aim of 30 on this 8-core machine, because the coverage builds and
+  runs repeat most of the test step and seven builds of the vpu testbench compile one 440,793-line function each.
