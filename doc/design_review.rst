@@ -138,3 +138,23 @@ requirements and the changed plan. The cases are given in the following table.
      - Medium
      - Steps outside the input are zero taps and are never read, at both chunk edges and at time-block edges, as in the window reader.
      - ``dw_edge`` top-level test (a 600-sample chunk right after a 5,120-sample chunk, checked by NumPy), ``dw`` unit test
+
+5 Review of the Decoder Numerics
+================================
+
+The log-softmax of the decoder lanes was read against the float64 reference on frames whose logits reach the ends
+of the Q5.10 range. The case is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 18
+     - The normalizer folded the widened logits directly and saturated at +32 nats. A frame with two logits at +32,767 gave s = 262,143 in place of 262,136 + ln 2, so every log-probability of the frame came out too high, and qualities were overstated by up to 1.39 nats.
+     - Medium
+     - The frame is normalized against its largest logit. The offsets d[c] = sat13(w[c] - m) keep log zero, the fold over them lies between 0 and ln 5, and five log-zero logits are read as five equal logits. The maximum and the offsets take pipeline stages of their own, so the lane still takes one frame per cycle.
+     - ``beam`` unit test (frames with two or more logits near +32,767), model self-test, ``sat_head`` top-level test
