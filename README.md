@@ -159,23 +159,24 @@ following table (`syn/README.md`, sections 5 to 7).
 ### 4.4 Place and route
 
 The units and blocks that `make pnr` has routed at the place-and-route size with the present constraints are given in
-the following table. cgn_regs, cgn_cmd, cgn_mtab and cgn_seq were laid out whole, and the others are blocks of larger
-units, routed on M2 to M5 (`syn/README.md`, sections 10 and 11). Slack is that of data paths, and the RTL column names
-the commit of main that was routed.
+the following table. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace (one lane) were laid out whole, and the others
+are blocks of larger units, routed on M2 to M5 (`syn/README.md`). Slack is that of data paths, and the RTL column
+names the commit of main that was routed.
 
-Every row except cgn_regs, cgn_cmd and cgn_seq routes the synthesized RTL of the present commit. Between the commit
-of each row and now, the RTL of those units changed only in assertions, in the simulation-only hand-off checker of
-cgn_sig and in the way cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values. cgn_regs
-and cgn_cmd were routed before the area ends at 2^40 were checked (Interface Specification, sections 4.1, 6.1 and
-7.1), and cgn_regs also before the array counter class became two flags. cgn_seq was routed before it followed the
-array's pass queue for the class of the array counters. These three must be routed again.
+Every row except cgn_cmd and cgn_seq routes the synthesized RTL of the present commit. Between the commit of each
+row and now, the RTL of those units changed only in assertions, in the simulation-only hand-off checker of cgn_sig and
+in the way cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values. cgn_cmd was routed
+before the area ends at 2^40 were checked (Interface Specification, sections 4.1, 6.1 and 7.1), and cgn_seq before
+it followed the array's pass queue for the class of the array counters. Both must be routed again. The detailed
+route of cgn_trace peaked at 22.1 GB, so it must run alone on a machine of 24 GB.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
-| cgn_regs | 6,046 | 750.4 | 0 | +682 | +65 | +841 | +26 | 0 | 15c25e1 | `make pnr UNIT=cgn_regs NUM_CORES=2` |
+| cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +842 | +25 | 0 | 7bf8840 | `make pnr UNIT=cgn_regs NUM_CORES=1` |
 | cgn_cmd | 30,696 | 4,214.4 | 0 | +294 | +66 | +654 | +25 | 0 | a2a429a | `make pnr UNIT=cgn_cmd NUM_CORES=3` |
 | cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | 67be77b | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
 | cgn_seq | 34,768 | 4,596.0 | 0 | +530 | +67 | +936 | +22 | 0 | 4b48d96 | `make pnr UNIT=cgn_seq` |
+| cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | 7bf8840 | `make pnr UNIT=cgn_trace NUM_CORES=4` |
 | cgn_mxu_row | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu_acc | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
 | cgn_dma_tile | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | a2a429a | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
@@ -197,21 +198,20 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 
 ## 5 Known issues
 
-- Layout is incomplete, so release 1.0 is not declared. cgn_regs, cgn_cmd and cgn_seq must be routed again on their
-  present RTL. cgn_sig, laid out in parts, has reached floorplan only. The rest of cgn_dma reaches global
-  routing with positive setup and hold on fixed macro rows, and the rests of cgn_beam, cgn_spad and cgn_vpu reach
-  floorplan on fixed macro columns, none of them routed. The block cgn_beam_search has reached placement only, and the
-  detailed route of cgn_beam_queue has been started four times from its stored global route without finishing, the
-  last time stopped after 28 minutes so that the route of cgn_mtab could finish before CI (`syn/README.md`, section 11).
+- Layout is incomplete, so release 1.0 is not declared. cgn_cmd and cgn_seq must be routed again on their present
+  RTL. cgn_sig, laid out in parts, has reached floorplan only. The rest of cgn_dma reaches global routing with positive
+  setup and hold on fixed macro rows, and the rests of cgn_beam, cgn_spad and cgn_vpu reach floorplan on fixed macro
+  columns, none of them routed. The block cgn_beam_search has reached placement only, and cgn_beam_queue has reached
+  global routing without a finished detailed route (`syn/README.md`).
 - The rest of cgn_mxu around its routed blocks passes clock tree synthesis only with 9,561 hold buffers for its
   4,110 registers (`make pnr UNIT=cgn_mxu PNR_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2`, +468 ps setup
   and +30 ps hold at WC, +27 ps hold at BC). Most of them delay stages of the array's skew chains, which have no logic
   between stages, against a register tree whose trunk spreads over about 150 ps at BC. The upper accumulator groups
   share a long-wire clock buffer and are clocked last. Global routing was stopped in its overflow iterations and has not
   been run to the end (Synthesis and layout, section 11.3).
-- cgn_trace has not passed `make pnr UNIT=cgn_trace`. Its third attempt, with macro rows and a clock leaf buffer per
-  macro, closed hold at clock tree synthesis (+28 ps at BC) and global routing, again on 15c25e1, but detailed routing
-  has not been run.
+- cgn_trace passes `make pnr UNIT=cgn_trace` with 9,002 hold buffers at clock tree synthesis (2.8 percent of its
+  area), because its macro rows spread the register tree over five strips with about 135 ps of skew at BC. Its
+  detailed route peaked at 22.1 GB of the machine's 23 GB.
 - cgn_vpu is above cgn_mxu at the place-and-route size, with 203,632 cells in its lanes alone (`make synth-cgn_vpu`),
   because the depthwise engine keeps its own requantizers for throughput.
 - The float64 decoder check misses its gate, 596 of 609 (97.87 %) against 98 % in `make test`, and `numpy_beam` is
