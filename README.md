@@ -137,7 +137,7 @@ are given in the following table.
 ### 4.3 Synthesis
 
 Each unit was synthesized at the default configuration and timed at the slow corner before placement, as given in the
-following table (`syn/README.md`, sections 5 to 7).
+following table (`syn/README.md`, section 1).
 
 | Unit | Cells | Flops | Macros | Worst setup slack, WC (ps) | Make target |
 |------|------:|------:|-------:|---------------------------:|-------------|
@@ -188,7 +188,7 @@ route of cgn_trace peaked at 22.1 GB, so it must run alone on a machine of 24 GB
 ### 4.5 Gate level
 
 The gate-level runs of the following table used the netlist of cgn_top_pnr from the flow's own synthesis
-(`syn/README.md`, section 8).
+(`syn/README.md`, section 5).
 
 | Run | Result | Target | RTL | Make target |
 |-----|--------|--------|-----|-------------|
@@ -208,7 +208,7 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   and +30 ps hold at WC, +27 ps hold at BC). Most of them delay stages of the array's skew chains, which have no logic
   between stages, against a register tree whose trunk spreads over about 150 ps at BC. The upper accumulator groups
   share a long-wire clock buffer and are clocked last. Global routing was stopped in its overflow iterations and has not
-  been run to the end (Synthesis and layout, section 11.3).
+  been run to the end (`syn/README.md`, section 6).
 - cgn_trace passes `make pnr UNIT=cgn_trace` with 9,002 hold buffers at clock tree synthesis (2.8 percent of its
   area), because its macro rows spread the register tree over five strips with about 135 ps of skew at BC. Its
   detailed route peaked at 22.1 GB of the machine's 23 GB.

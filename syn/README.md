@@ -111,7 +111,7 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_sig_hist (block) | 30,414 at floorplan | | 0 | | | | | | Placement | not recorded | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
 | cgn_sig, rest | 16,056 | | 1 | | | | | | Floorplan | not recorded | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
 
-Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics.
+Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics.
 
 ## 5 Gate-level runs
 
