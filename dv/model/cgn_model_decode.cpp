@@ -159,12 +159,25 @@ int32_t score_log_add_entry(unsigned index) {
   return index < kScoreTableEntries ? score_logadd_table()[index] : 0;
 }
 
+// Section 2.4: offset against the largest widened logit m, then the left fold over the offsets.
+// A frame of five log zeros (m = LZ13) is read as five equal logits, d[c] = 0 for every c.
 void log_softmax_q(const int16_t logit[kNumClasses], int32_t logp[kNumClasses]) {
   int32_t wide[kNumClasses];
   for (unsigned c = 0; c < kNumClasses; ++c) wide[c] = 8 * int32_t(logit[c]);
-  int32_t norm = wide[0];
-  for (unsigned c = 1; c < kNumClasses; ++c) norm = logadd(norm, wide[c]);
-  for (unsigned c = 0; c < kNumClasses; ++c) logp[c] = sat(int64_t(wide[c]) - norm);
+  int32_t top = *std::max_element(wide, wide + kNumClasses);
+  int32_t offset[kNumClasses];
+  for (unsigned c = 0; c < kNumClasses; ++c) {
+    if (top == kLogZero) {
+      offset[c] = 0;
+    } else {
+      offset[c] = wide[c] == kLogZero ? kLogZero : sat(int64_t(wide[c]) - top);
+    }
+  }
+  int32_t norm = offset[0];
+  for (unsigned c = 1; c < kNumClasses; ++c) norm = logadd(norm, offset[c]);
+  for (unsigned c = 0; c < kNumClasses; ++c) {
+    logp[c] = offset[c] == kLogZero ? kLogZero : sat(int64_t(offset[c]) - norm);
+  }
 }
 
 Decode decode_chunk(const std::vector<int16_t>& logits, unsigned frames, unsigned beam,

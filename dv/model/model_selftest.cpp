@@ -250,6 +250,163 @@ void test_result_area() {
 }
 
 // -----------------------------------------------------------------------------
+// Log-softmax against the largest logit (Decoder Lanes Specification, section 2.4)
+// -----------------------------------------------------------------------------
+// The rule written out again from section 2.4, with its own table, so that expectations do not
+// come from the function under test
+namespace spec {
+
+constexpr int32_t kLz13 = -262144;
+constexpr int32_t kTop13 = 262143;
+
+int32_t sat13(int64_t x) { return int32_t(x < kLz13 ? kLz13 : x > kTop13 ? kTop13 : x); }
+
+int32_t table_u(unsigned j) {
+  return j >= 256 ? 0 : int32_t(std::floor(8192.0 * std::log(1.0 + std::exp(-double(j) / 32.0)) + 0.5));
+}
+
+int32_t logadd13(int32_t a, int32_t b) {
+  const int32_t hi = a > b ? a : b;
+  const int32_t lo = a > b ? b : a;
+  if (lo == kLz13) return hi;
+  const int64_t d = int64_t(hi) - lo;
+  if (d >= 65536) return hi;
+  const unsigned i = unsigned(d / 256);
+  const int64_t r = d % 256;
+  const int64_t step = table_u(i) - table_u(i + 1);
+  // The numerator is never negative, so integer division is the floor
+  return sat13(int64_t(hi) + table_u(i) - (step * r + 128) / 256);
+}
+
+// w[c] = 8 l[c]; m = max w; d[c] = LZ13 if w[c] = LZ13 else sat13(w[c] - m), except that a frame of
+// five LZ13 (m = LZ13) is five equal logits, d[c] = 0; s = left fold of logadd13 over d;
+// y[c] = LZ13 if d[c] = LZ13 else sat13(d[c] - s)
+int32_t log_softmax(const int16_t l[kNumClasses], int32_t y[kNumClasses]) {
+  int32_t w[kNumClasses];
+  int32_t m = kLz13;
+  for (unsigned c = 0; c < kNumClasses; ++c) {
+    w[c] = 8 * int32_t(l[c]);
+    if (w[c] > m) m = w[c];
+  }
+  int32_t d[kNumClasses];
+  for (unsigned c = 0; c < kNumClasses; ++c) {
+    if (m == kLz13) {
+      d[c] = 0;
+    } else {
+      d[c] = w[c] == kLz13 ? kLz13 : sat13(int64_t(w[c]) - m);
+    }
+  }
+  const int32_t s = logadd13(logadd13(logadd13(logadd13(d[0], d[1]), d[2]), d[3]), d[4]);
+  for (unsigned c = 0; c < kNumClasses; ++c) y[c] = d[c] == kLz13 ? kLz13 : sat13(int64_t(d[c]) - s);
+  return s;
+}
+
+}  // namespace spec
+
+void test_log_softmax_edges() {
+  const int32_t lz = spec::kLz13;
+  // Normalizers of k equal offsets of 0 and the other classes at log zero, from the fold itself
+  const int32_t s2 = spec::logadd13(0, 0);
+  const int32_t s3 = spec::logadd13(s2, 0);
+  const int32_t s4 = spec::logadd13(s3, 0);
+  const int32_t s5 = spec::logadd13(s4, 0);
+  expect_eq(s2, 5678, "spec logadd13(0, 0)");
+  expect_eq(s5, 13185, "spec fold of five offsets of 0");
+
+  struct Case {
+    const char* what;
+    int16_t l[kNumClasses];
+    int32_t s;                // normalizer, 0 to 13,185
+    int32_t y[kNumClasses];   // log-probabilities by the rule of section 2.4
+  };
+  // The old rule (y = sat13(w - s) with s folded over w) differs from y on every case but the two
+  // marked "same under the old rule": there the normalizer does not saturate and no widened logit
+  // lies below it, so the two rules agree (the offset by m cancels)
+  const Case cases[] = {
+      {"two logits at +32767", {32767, 32767, -32768, -32768, -32768}, s2,
+       {-s2, -s2, lz, lz, lz}},
+      {"two logits at +32767 apart, one at 0", {-32768, 32767, 0, -32768, 32767}, s2,
+       {lz, -s2, lz, lz, -s2}},
+      {"three logits at +32767", {32767, -32768, 32767, 32767, -32768}, s3,
+       {-s3, lz, -s3, -s3, lz}},
+      {"four logits at +32767", {-32768, 32767, 32767, 32767, 32767}, s4,
+       {lz, -s4, -s4, -s4, -s4}},
+      {"five logits at +32767", {32767, 32767, 32767, 32767, 32767}, s5,
+       {-s5, -s5, -s5, -s5, -s5}},
+      {"one logit at +32767 (same under the old rule)", {32767, -32768, -32768, -32768, -32768}, 0,
+       {0, lz, lz, lz, lz}},
+      {"one logit at +32767 among -32768 (same under the old rule)", {-32768, -32768, -32768, 32767, -32768}, 0,
+       {lz, lz, lz, 0, lz}},
+      {"one logit at -100 among -32768", {-32768, -100, -32768, -32768, -32768}, 0,
+       {lz, 0, lz, lz, lz}},
+      {"one logit at -32767 among -32768", {-32768, -32768, -32768, -32768, -32767}, 0,
+       {lz, lz, lz, lz, 0}},
+      {"five logits at -32768", {-32768, -32768, -32768, -32768, -32768}, s5,
+       {-s5, -s5, -s5, -s5, -s5}},
+      // -1 is exactly 32 nats (262,144) below +32767, so d = sat13(-262,144) = LZ13; 0 is one
+      // Q5.10 step above it and saturates only in y
+      {"a logit exactly 32 nats below two at +32767", {32767, 32767, -1, 0, -32768}, s2,
+       {-s2, -s2, lz, lz, lz}},
+      // -32767 is 32,766 Q5.10 steps (31.998 nats) below a top of -1, so it stays above LZ13
+      {"a logit 31.998 nats below a top of -1", {-1, -32767, -32768, -32768, -32768}, 0,
+       {0, -262128, lz, lz, lz}},
+      {"mixed, tops at +32767 and a logit 32 nats below", {32767, 32000, -32768, -1, 32767}, 7417,
+       {-7417, -13553, lz, lz, -7417}},
+      {"mixed negative with one logit at -32767", {-20000, -32768, -20500, -32767, -19000}, 3890,
+       {-11890, lz, -15890, -114026, -3890}},
+  };
+  for (const Case& c : cases) {
+    int32_t expected[kNumClasses];
+    const int32_t s = spec::log_softmax(c.l, expected);
+    expect_eq(s, c.s, std::string("spec normalizer of ") + c.what);
+    int32_t observed[kNumClasses];
+    log_softmax_q(c.l, observed);
+    for (unsigned k = 0; k < kNumClasses; ++k) {
+      const std::string where = std::string("log-softmax of ") + c.what + ", class " + std::to_string(k);
+      expect_eq(expected[k], c.y[k], "spec " + where);
+      expect_eq(observed[k], c.y[k], where);
+    }
+  }
+
+  // Random frames with the logits drawn from the edges and the whole range, against the rule
+  const int16_t edges[] = {-32768, -32767, -32766, -1, 0, 1, 32000, 32766, 32767};
+  uint32_t state = 0x2545F491u;
+  auto next = [&state]() {
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  };
+  unsigned mismatches = 0;
+  const unsigned frames = 200000;
+  for (unsigned f = 0; f < frames; ++f) {
+    int16_t l[kNumClasses];
+    const int16_t top = int16_t(int32_t(next() % 65536u) - 32768);
+    for (unsigned c = 0; c < kNumClasses; ++c) {
+      const uint32_t pick = next();
+      switch (pick % 4u) {
+        case 0: l[c] = edges[(pick >> 8) % (sizeof(edges) / sizeof(edges[0]))]; break;
+        case 1: l[c] = top; break;
+        case 2: l[c] = int16_t(std::max<int32_t>(-32768, int32_t(top) - int32_t((pick >> 8) % 33000u))); break;
+        default: l[c] = int16_t(int32_t((pick >> 8) % 65536u) - 32768); break;
+      }
+    }
+    int32_t expected[kNumClasses];
+    int32_t observed[kNumClasses];
+    const int32_t s = spec::log_softmax(l, expected);
+    log_softmax_q(l, observed);
+    bool above = false;
+    for (unsigned c = 0; c < kNumClasses; ++c) {
+      if (observed[c] != expected[c] || observed[c] > 0) ++mismatches;
+      above |= observed[c] > lz;
+    }
+    if (s < 0 || s > 13185 || !above) ++mismatches;
+  }
+  expect_eq(mismatches, 0, "log-softmax of " + std::to_string(frames) +
+                               " random frames against section 2.4, s in 0 to 13,185, a class above LZ13");
+}
+
+// -----------------------------------------------------------------------------
 // Decoder by hand
 // -----------------------------------------------------------------------------
 std::vector<int16_t> frames_of(const std::vector<std::vector<double>>& probabilities) {
@@ -285,7 +442,7 @@ void test_decoder() {
   expect_eq(score_log_add(0, -786432), 0, "score log-add past the table");
   expect_eq(score_log_add(2097151, 2097000), 2097151, "score log-add saturates");
 
-  // Widened logits: five equal classes, one class at log zero, every class at log zero
+  // Widened logits: five equal classes, one class at log zero
   int32_t y[kNumClasses];
   const int16_t flat[kNumClasses] = {0, 0, 0, 0, 0};
   log_softmax_q(flat, y);
@@ -295,15 +452,7 @@ void test_decoder() {
   expect_eq(y[0], lz, "log-softmax of a logit at -32768 saturates to log zero");
   expect_eq(y[1], -11357, "log-softmax of four equal logits");
 
-  // A normalizer below 0 lifts a widened log zero off LZ, since y = sat(w - s) has no exception
-  const int16_t lone[kNumClasses] = {-32768, -100, -32768, -32768, -32768};
-  log_softmax_q(lone, y);
-  expect_eq(y[1], 0, "log-softmax of the only logit above -32768");
-  expect_eq(y[0], -261344, "log-softmax of -32768 with a normalizer of -800");
-  const int16_t all_lz[kNumClasses] = {-32768, -32768, -32768, -32768, -32768};
-  log_softmax_q(all_lz, y);
-  expect_eq(y[2], 0, "log-softmax of five logits at log zero");
-
+  test_log_softmax_edges();
   uint8_t table[256];
   for (unsigned i = 0; i < 256; ++i) table[i] = uint8_t(i);
 
@@ -313,14 +462,14 @@ void test_decoder() {
   Decode one = decode_chunk(logits, 2, 1, table);
   expect(one.bases == "A", "width 1 keeps A, observed \"" + one.bases + "\"");
   expect(one.moves == std::vector<uint8_t>({1, 0}), "width 1 moves");
-  // Logits -7074 and -4 (A) give a normalizer of 0, so y = -32 and the index is 1
+  // Logits -7074 and -4 (A): offsets -56560 and 0 give a normalizer of 32, so y = -32 and the index is 1
   int32_t logp[kNumClasses];
   log_softmax_q(&logits[0], logp);
   expect_eq(logp[1], -32, "log-probability of A");
   expect_eq(logp[0], -56592, "log-probability of blank");
   expect_eq(one.quality[0], 1, "quality index of A");
 
-  // A at 0.6: logits -2358 and -523 (A), normalizer 1, y = -4185, index 130
+  // A at 0.6: logits -2358 and -523 (A), offsets -14680 and 0, normalizer 4185, y = -4185, index 130
   Decode middle = decode_chunk(frames_of({{0.1, 0.6, 0.1, 0.1, 0.1}}), 1, 1, table);
   expect(middle.bases == "A", "width 1 emits A at 0.6, observed \"" + middle.bases + "\"");
   expect_eq(middle.logp[1], -4185, "log-probability of A at 0.6");

@@ -57,7 +57,7 @@ def log_softmax(logits):
     z = logits.astype(np.float64) / 1024.0
     zero = logits == LOG_ZERO_LOGIT
     z[zero] = -np.inf
-    # Five log zeros give five equal classes, which rank candidates as the lane's y = 0 does
+    # Five log zeros give five equal classes, as the lane's y = -13,185 for every class does
     z[np.all(zero, axis=1)] = 0.0
     z -= z.max(axis=1, keepdims=True)
     return z - np.log(np.exp(z).sum(axis=1, keepdims=True))

@@ -82,6 +82,23 @@ def score_log_add(a, b):
     return sat_score(high + SCORE_TABLE[i] - ((step * r + 1024) // 2048))
 
 
+def log_softmax(frame):
+    """Section 2.4: offsets against the largest widened logit m, then the left fold over them.
+
+    A frame of five log zeros (m = LZ13) is read as five equal logits, d[c] = 0 for every c.
+    """
+    wide = [8 * int(v) for v in frame]
+    top = max(wide)
+    if top == LZ:
+        offsets = [0] * 5
+    else:
+        offsets = [LZ if w == LZ else sat(w - top) for w in wide]
+    norm = offsets[0]
+    for c in range(1, 5):
+        norm = log_add(norm, offsets[c])
+    return [LZ if d == LZ else sat(d - norm) for d in offsets]
+
+
 class Hash:
     def __init__(self, width):
         self.mask = (1 << width) - 1
@@ -108,11 +125,7 @@ def decode(logits, width, hasher):
     words = []
     logps = []
     for frame in logits:
-        values = [8 * int(v) for v in frame]
-        norm = values[0]
-        for c in range(1, 5):
-            norm = log_add(norm, values[c])
-        y = [sat(v - norm) for v in values]
+        y = log_softmax(frame)
         logps.append(y)
 
         fold = {}
