@@ -29,7 +29,8 @@ module cgn_beam_softmax
   localparam int unsigned AheadFrames = 4;
   localparam int unsigned AheadWidth = $clog2(AheadFrames + 1);
   localparam int unsigned ChainSteps = NumClasses - 1;
-  localparam int unsigned Latency = 2 * ChainSteps + 1;
+  localparam int unsigned FrontStages = 3;
+  localparam int unsigned Latency = FrontStages + 2 * ChainSteps + 1;
 
   typedef logic [VecWidth-1:0] vec_t;
   typedef logic [FrameWidth-2:0] frame_t;
@@ -43,10 +44,13 @@ module cgn_beam_softmax
   logic                    fifo_ready;
 
   logic   [   Latency-1:0] valid_q;
-  vec_t                    logits_q    [ 1:Latency-1];
-  vec_t                    stage_logits[     Latency];
-  frame_t                  frame_q     [     Latency];
-  logp_t                   partial     [ChainSteps+1];
+  frame_t                  frame_q       [            Latency];
+  vec_t                    logits_q      [  1:FrontStages-1];
+  logp_t                   pair_max_q    [                2];
+  logp_t                   frame_max_q;
+  vec_t                    offsets;
+  vec_t                    offsets_q     [FrontStages:Latency-1];
+  logp_t                   partial       [     ChainSteps+1];
 
   vec_t                    lp;
   vec_t                    lp_q;
@@ -55,6 +59,10 @@ module cgn_beam_softmax
 
   function automatic logp_t class_logit(vec_t vec, int unsigned cls);
     return logp_t'(vec[cls*LogpWidth+:LogpWidth]);
+  endfunction
+
+  function automatic logp_t max_logit(logp_t a, logp_t b);
+    return ($signed(a) > $signed(b)) ? a : b;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -88,7 +96,7 @@ module cgn_beam_softmax
   assign rd_frame_o = issued_q[FrameWidth-2:0];
 
   // ---------------------------------------------------------------------------
-  // Normalizer chain
+  // Stage control
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -104,19 +112,50 @@ module cgn_beam_softmax
   always_ff @(posedge clk_i) begin
     frame_q[0] <= rd_frame_o;
     for (int s = 1; s < Latency; s++) begin
-      frame_q[s]  <= frame_q[s-1];
-      logits_q[s] <= stage_logits[s-1];
+      frame_q[s] <= frame_q[s-1];
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Frame maximum, stages 0 and 1
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk_i) begin
+    logits_q[1]   <= rd_data_i;
+    pair_max_q[0] <= max_logit(class_logit(rd_data_i, 0), class_logit(rd_data_i, 1));
+    pair_max_q[1] <= max_logit(class_logit(rd_data_i, 2), class_logit(rd_data_i, 3));
+    logits_q[2]   <= logits_q[1];
+    frame_max_q   <= max_logit(max_logit(pair_max_q[0], pair_max_q[1]), class_logit(logits_q[1], 4));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Offsets from the maximum, stage 2
+  // ---------------------------------------------------------------------------
+  // Five log zeros give a maximum of LZ13, and the frame is then read as five
+  // equal logits, because the search needs one class above log zero.
   always_comb begin
-    stage_logits[0] = rd_data_i;
-    for (int s = 1; s < Latency; s++) begin
-      stage_logits[s] = logits_q[s];
+    for (int c = 0; c < NumClasses; c++) begin
+      if (frame_max_q == LogZero) begin
+        offsets[c*LogpWidth+:LogpWidth] = '0;
+      end else if (class_logit(logits_q[2], c) == LogZero) begin
+        offsets[c*LogpWidth+:LogpWidth] = LogZero;
+      end else begin
+        offsets[c*LogpWidth+:LogpWidth] = sat_logp(logp_wide_t'(class_logit(logits_q[2], c)) -
+                                                   logp_wide_t'(frame_max_q));
+      end
     end
   end
 
-  assign partial[0] = class_logit(rd_data_i, 0);
+  always_ff @(posedge clk_i) begin
+    offsets_q[FrontStages] <= offsets;
+    for (int s = FrontStages + 1; s < Latency; s++) begin
+      offsets_q[s] <= offsets_q[s-1];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Normalizer chain, from stage 3
+  // ---------------------------------------------------------------------------
+  assign partial[0] = class_logit(offsets_q[FrontStages], 0);
 
   for (genvar step = 0; step < ChainSteps; step++) begin : g_chain
     cgn_beam_logadd #(
@@ -127,7 +166,7 @@ module cgn_beam_softmax
         .clk_i   (clk_i),
         .enable_i(1'b1),
         .a_i     (partial[step]),
-        .b_i     (class_logit(stage_logits[2*step], step + 1)),
+        .b_i     (class_logit(offsets_q[FrontStages+2*step], step + 1)),
         .sum_o   (partial[step+1])
     );
   end
@@ -137,8 +176,12 @@ module cgn_beam_softmax
   // ---------------------------------------------------------------------------
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      lp[c*LogpWidth+:LogpWidth] = sat_logp(logp_wide_t'(class_logit(stage_logits[Latency-1], c)) -
-                                            logp_wide_t'(partial[ChainSteps]));
+      if (class_logit(offsets_q[Latency-1], c) == LogZero) begin
+        lp[c*LogpWidth+:LogpWidth] = LogZero;
+      end else begin
+        lp[c*LogpWidth+:LogpWidth] = sat_logp(logp_wide_t'(class_logit(offsets_q[Latency-1], c)) -
+                                              logp_wide_t'(partial[ChainSteps]));
+      end
     end
   end
 
@@ -186,6 +229,11 @@ module cgn_beam_softmax
 
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o && !y_valid_o);
+
+  // The largest offset is 0, so the normalizer stays within 0 to ln 5
+  a_normalizer_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[Latency-1] |-> $signed(partial[ChainSteps]) >= 0 && $signed(partial[ChainSteps]) <= 13185);
 
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
