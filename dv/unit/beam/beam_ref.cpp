@@ -165,13 +165,26 @@ int beam_ref_run(int width, int hash_width, int frames) {
 
   for (int f = 0; f < frames; f++) {
     Frame& out = result[f];
+    // Log-softmax (section 2.4): widen, offset against the largest widened logit,
+    // fold the offsets, subtract the normalizer. A frame of five -32768 logits
+    // (m = LZ13) is read as five equal logits, d[c] = 0 for every c.
     int wide[kClasses];
     for (int c = 0; c < kClasses; c++) wide[c] = 8 * logits[f][c];
-    int s = wide[0];
-    for (int c = 1; c < kClasses; c++) s = logadd(s, wide[c]);
+    int m = wide[0];
+    for (int c = 1; c < kClasses; c++) m = std::max(m, wide[c]);
+    int offset[kClasses];
+    for (int c = 0; c < kClasses; c++) {
+      if (m == kLogZero) {
+        offset[c] = 0;
+      } else {
+        offset[c] = (wide[c] == kLogZero) ? kLogZero : sat(long(wide[c]) - m);
+      }
+    }
+    int s = offset[0];
+    for (int c = 1; c < kClasses; c++) s = logadd(s, offset[c]);
     int y[kClasses];
     for (int c = 0; c < kClasses; c++) {
-      y[c] = sat(long(wide[c]) - s);
+      y[c] = (offset[c] == kLogZero) ? kLogZero : sat(long(offset[c]) - s);
       out.lp[c] = y[c];
     }
 

@@ -21,6 +21,7 @@ module tb_cgn_beam;
   localparam int KindRepeat = 3;
   localparam int KindExtreme = 4;
   localparam int KindFold = 5;
+  localparam int KindHigh = 6;
 
   import "DPI-C" function void beam_ref_set_logit(
     input int frame,
@@ -286,6 +287,7 @@ module tb_cgn_beam;
   int   max_period    [       33];
   int   chunk_tag = 0;
   int   gen_bases     [        $];
+  int   high_frames   [         3];
 
   function automatic int clamp_width(int beam);
     if (beam < 1) return 1;
@@ -330,6 +332,41 @@ module tb_cgn_beam;
               1: logits[f][c] = 32767;
               default: logits[f][c] = rand_range(-32768, 32767);
             endcase
+          end
+        end
+      end
+      KindHigh: begin
+        // Two to five classes near the top of the range, the others over the full
+        // range; some frames with 32767 on several classes, some with five -32768
+        for (int f = 0; f < frames; f++) begin
+          int pick;
+          logic [NumClasses-1:0] high;
+          pick = int'($urandom_range(7));
+          do high = NumClasses'($urandom); while ($countones(high) < 2);
+          for (int c = 0; c < NumClasses; c++) begin
+            if (high[c]) logits[f][c] = (pick == 1) ? 32767 : rand_range(32000, 32767);
+            else logits[f][c] = ($urandom_range(3) == 0) ? -32768 : rand_range(-32768, 32767);
+          end
+          if (pick == 0) begin
+            for (int c = 0; c < NumClasses; c++) logits[f][c] = -32768;
+          end
+          // Frames made: with two or more logits at 32000 or above, with two or
+          // more at 32767, with five -32768
+          begin
+            int top;
+            int full;
+            int empty;
+            top   = 0;
+            full  = 0;
+            empty = 0;
+            for (int c = 0; c < NumClasses; c++) begin
+              if (logits[f][c] >= 32000) top++;
+              if (logits[f][c] == 32767) full++;
+              if (logits[f][c] == -32768) empty++;
+            end
+            if (top >= 2) high_frames[0]++;
+            if (full >= 2) high_frames[1]++;
+            if (empty == NumClasses) high_frames[2]++;
           end
         end
       end
@@ -522,7 +559,8 @@ module tb_cgn_beam;
     if (d == 0 && worst > max_period[width]) max_period[width] = worst;
 
     // Bases from the device's back-pointers
-    if (exp_kind[d][bank] != KindRandom && exp_kind[d][bank] != KindExtreme && frames > 0) begin
+    if (exp_kind[d][bank] != KindRandom && exp_kind[d][bank] != KindExtreme &&
+        exp_kind[d][bank] != KindHigh && frames > 0) begin
       rank = 0;
       for (int f = frames - 1; f >= 0; f--) begin
         logic [7:0] entry;
@@ -807,6 +845,7 @@ module tb_cgn_beam;
       total_folds[d]   = 0;
     end
     for (int w = 0; w <= 32; w++) max_period[w] = 0;
+    for (int i = 0; i < 3; i++) high_frames[i] = 0;
     lane_bank_freed[0] = 1'b0;
     lane_ctx_err = '0;
     lane_errors = 0;
@@ -865,6 +904,22 @@ module tb_cgn_beam;
     };
     run_chunks(0, specs);
 
+    // Two or more logits near +32767 and all-(-32768) frames, where the normalizer
+    // of the logits themselves would pass the Q5.13 maximum
+    specs = {
+      spec(KindHigh, 100, 1),
+      spec(KindHigh, 150, 8),
+      spec(KindHigh, 200, 32),
+      spec(KindHigh, 60, 1),
+      spec(KindHigh, 90, 8),
+      spec(KindHigh, 120, 32)
+    };
+    run_chunks(0, specs);
+    $display("high-logit frames: %0d with 2+ logits >= 32000, %0d with 2+ at 32767, %0d all -32768",
+             high_frames[0], high_frames[1], high_frames[2]);
+    check(high_frames[0] > 0 && high_frames[1] > 0 && high_frames[2] > 0,
+          "high-logit chunks lack frames near +32767, at 32767 or all -32768");
+
     // Narrow hash: collisions through the queue merge
     merges_before = total_merges[1];
     specs = {
@@ -873,6 +928,7 @@ module tb_cgn_beam;
       spec(KindRandom, 200, 32),
       spec(KindRepeat, 150, 16),
       spec(KindExtreme, 100, 32),
+      spec(KindHigh, 100, 8),
       spec(KindRandom, 80, 1)
     };
     run_chunks(1, specs);
@@ -891,7 +947,8 @@ module tb_cgn_beam;
       spec(KindRandom, 1, 2),
       spec(KindRandom, 0, 8),
       spec(KindRandom, 1024, 3),
-      spec(KindExtreme, 200, 16)
+      spec(KindExtreme, 200, 16),
+      spec(KindHigh, 150, 32)
     };
     run_chunks(LaneDut, specs);
 
