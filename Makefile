@@ -32,7 +32,7 @@ TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire
                      greedy_w1 all_blank repeat_split retire_queued dw_narrow dw_edge dw_stride_reject \
                      dw_split_word slot_churn reg_race ring_regs cmd_refused axi_stress soak err_timing \
                      reg_map ring_place stale_fetch reset_phases event_mask slot_matrix \
-                     reg_port halt_busy err_matrix sq_rewind abort_reload max_layers meet b2b_stage tie_order \
+                     reg_port halt_busy err_matrix sq_rewind abort_reload max_layers meet b2b_stage tie_order sat_head \
                      weight_bounds bus_fields halt_fetch reverify array_counters ring_unset \
                      cmd_pending verify_rules raw_areas dw_wait read_order area_top
 TOP_TESTS_DEFAULT ?= smoke slot_swap perf short_chunks dw_narrow dw_edge dw_split_word dw_stride_reject reg_map reg_port

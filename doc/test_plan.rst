@@ -141,6 +141,8 @@ Test                    Build            Scope
 ``b2b_stage``           small            Long and short chunks back to back on DWPW and residual layers, so the
                                          next chunk's INT8 input is written beside busy scratchpad streams
 ``tie_order``           small            Equal scores in the decoder queue on the saturating tie head (kind 12)
+``sat_head``            small            Frames with two logits at the +32,767 clamp on the tie head (kind 12),
+                                         whose qualities follow the normalizer of the log-softmax
 ``weight_bounds``       small            Weight images at and one beat past each bound of VERIFY (section 4.4)
 ``bus_fields``          small            Fields of BUS completions whose samples were read, and no result
                                          write for a chunk that fails before its lane
@@ -397,6 +399,13 @@ Test                  Stimulus and expected result
                       and 32 on the tie head (kind 12). Every chunk must complete OK and match the model, and at
                       least one frame must have its best log-probability shared by two classes. The chunks count
                       in the float64 check of section 2.4 like any other.
+``sat_head``          Four random-walk chunks of 64 samples to the slot's limit at each of the widths 1, 8 and 32
+                      on the tie head (kind 12). Every chunk must complete OK and its result area, qualities
+                      included, must match the model. At least one frame must have two or more classes with a
+                      log-probability of -5,678 or above (within ln 2 of 0), which a frame with two logits tied
+                      at the +32,767 clamp and the others lower gives. In these frames a normalizer that
+                      saturates, which section 2.4 of the Decoder Lanes Specification no longer allows, gives
+                      qualities that are too high.
 ``bus_fields``        Slot 1 holds the narrow DWPW chain (kind 7). One beat fails, with SLVERR and then DECERR,
                       of the final layer's last tile or its parameters (chunks of slot 1), or of the moves or
                       the bases of a chunk of slot 0, each chunk between two chunks of slot 0, first at MAD
@@ -566,7 +575,7 @@ finished network and refuses a network that breaks the rule.
 
 Kind 12 is the one exception. Its head saturates on purpose, so two or more classes often share the top logit of a
 frame, scores tie exactly and the order of section 3.6 of the Decoder Lanes Specification decides between them. It is
-used by ``tie_order`` only.
+used by ``tie_order`` and ``sat_head`` only.
 
 Region bases are placed for MaxSamples samples. A depthwise region holds the whole map or two near-equal time
 blocks, whichever is more, with rows of ceil(C / A) x A bytes for every channel count C.

@@ -303,6 +303,7 @@ class cgn_tb_env;
       "meet":        test_meet();
       "b2b_stage":   test_b2b_stage();
       "tie_order":   test_tie_order();
+      "sat_head":    test_sat_head();
       "weight_bounds": test_weight_bounds();
       "bus_fields":  test_bus_fields();
       "halt_fetch":  test_halt_fetch();
@@ -331,6 +332,7 @@ class cgn_tb_env;
   `include "cgn_tb_tests_meet.svh"
   `include "cgn_tb_tests_stage.svh"
   `include "cgn_tb_tests_ties.svh"
+  `include "cgn_tb_tests_sathead.svh"
   `include "cgn_tb_tests_spec.svh"
   `include "cgn_tb_tests_rules.svh"
 

@@ -11,6 +11,7 @@ class cgn_tb_sb;
   int unsigned     status_count    [ 5];
   longint unsigned saturation_sum;
   int unsigned     floor_hits;
+  int unsigned     quality_checks;
   int unsigned     next_seq;
 
   // Slot view kept by the test, as software would
@@ -182,6 +183,7 @@ class cgn_tb_sb;
 
     if (cpl.status == 8'(StatusOk) && chunk.handle >= 0) begin
       int mismatches = cgn_model_check_result(chunk.handle, chunk.desc.result_addr);
+      if (cpl.bases > 0) quality_checks++;
       tb_check(mismatches == 0, $sformatf("%s: %0d result area mismatches", where, mismatches));
     end else if (chunk.expect_status inside {StatusSlot, StatusParam, StatusDesc}) begin
       int unsigned bad = check_result_area_untouched(chunk.desc.result_addr);
