@@ -40,11 +40,11 @@ task automatic test_sat_head();
       int unsigned near_zero = 0;
       cgn_model_logp(chunks[i].handle, f, logp);
       for (int unsigned c = 0; c < 5; c++) begin
-        if ($signed(logp[19*c+:19]) >= NearZero) near_zero++;
+        if (32'($signed(logp[19*c+:19])) >= NearZero) near_zero++;
       end
       if (near_zero > 1) saturated++;
     end
-    frames += cpl.frames;
+    frames += 32'(cpl.frames);
     if (cpl.bases > 0) with_bases++;
   end
   tb_info($sformatf("sat head: %0d of %0d frames with two or more logits saturated", saturated,
