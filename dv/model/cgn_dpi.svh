@@ -159,6 +159,12 @@ import "DPI-C" function void cgn_model_logp(
   input int frame,
   output bit [94:0] logp
 );
+// Q5.10 logits of the final layer for a frame, class c at [16c +: 16]
+import "DPI-C" function void cgn_model_logits(
+  input int handle,
+  input int frame,
+  output bit [79:0] logits
+);
 import "DPI-C" function int cgn_model_frame_cycles(
   input int handle,
   input int frame

@@ -6,11 +6,8 @@
 // -----------------------------------------------------------------------------
 // sat_head
 // -----------------------------------------------------------------------------
-// The model exposes no raw logits for a prediction, only the stored log-probabilities. A frame
-// counts as saturated when two or more classes have y at or above -5678 (within ln 2 of 0), which a
-// frame with two logits tied at the +32,767 clamp and the others lower gives under either normalizer.
 task automatic test_sat_head();
-  localparam int NearZero = -5678;
+  localparam int NearClamp = 32000;
   cgn_tb_chunk chunks[$];
   cgn_tb_chunk chunk;
   int unsigned widths[3] = '{1, 8, 32};
@@ -36,13 +33,13 @@ task automatic test_sat_head();
   foreach (chunks[i]) begin
     cgn_cpl_t cpl = predicted_cpl(chunks[i]);
     for (int unsigned f = 0; f < cpl.frames; f++) begin
-      bit [94:0]   logp;
-      int unsigned near_zero = 0;
-      cgn_model_logp(chunks[i].handle, f, logp);
+      bit [79:0]   logits;
+      int unsigned near_clamp = 0;
+      cgn_model_logits(chunks[i].handle, f, logits);
       for (int unsigned c = 0; c < 5; c++) begin
-        if (32'($signed(logp[19*c+:19])) >= NearZero) near_zero++;
+        if (32'($signed(logits[16*c+:16])) >= NearClamp) near_clamp++;
       end
-      if (near_zero > 1) saturated++;
+      if (near_clamp > 1) saturated++;
     end
     frames += 32'(cpl.frames);
     if (cpl.bases > 0) with_bases++;
