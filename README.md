@@ -233,8 +233,11 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
 - No top-level test holds off an INT8 write of cgn_sig (0 of 72 hand-offs in `b2b_stage`), so
   `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
-- Qualities are overstated on frames whose largest logits are near +32,767, because the specified log-softmax
-  normalizer saturates at 32 nats (Decoder Lanes Specification, section 2.4), by up to 1.39 nats in `make test`.
+- The float64 decoder agreement has not been measured since the log-softmax was normalized against the frame's
+  largest logit (Decoder Lanes Specification, section 2.4), so `numpy_beam` stays in `KNOWN_FAIL` with its last
+  figure of 596 of 609. The cause of the two raw_areas misses with positive margins has not been traced.
+- `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
+  The gate-level targets have not been run on the present RTL.
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
 - The simulation-only assertions that no DMA client request ends above 2^40 have not been shown to fire, because the
