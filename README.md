@@ -109,13 +109,13 @@ are given in the following table.
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
 | Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.00 % | <= 10 % | `make test` (`slot_swap`, default build) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
-| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 596 of 609 (97.87 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 601 of 620 (96.94 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
 | Margins of the 13 float64 misses in that run | eight negative (the lane found the likelier prefix), two from 0 to 7e-10 nats, one of 0.0004 nats, two of 0.30 and 0.74 nats | reported | `make test` (`numpy`, `beam_check.py`) |
 | Integer convolutions recomputed by NumPy and compared with the array's sums | 12,422 of 12,422 | all | `make test` (`numpy`, `check_conv.py`) |
 | Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,306 of 5,311), 99.7 % branches (1,359 of 1,363); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
-| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (d19501f) | 44.9 min, every check passed, aim missed | aim of 30 min | `.ci/run` |
-| Peak of the summed resident memory of every process of that run | 14.7 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
+| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (bad352c) | 24.4 min, every check passed; CPU time not recorded | aim of 30 min | `.ci/run` |
+| Peak of the summed resident memory of every process of that run | 13.1 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
 
 ### 4.2 Formal
 
@@ -233,9 +233,12 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
 - No top-level test holds off an INT8 write of cgn_sig (0 of 72 hand-offs in `b2b_stage`), so
   `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
-- The float64 decoder agreement has not been measured since the log-softmax was normalized against the frame's
-  largest logit (Decoder Lanes Specification, section 2.4), so `numpy_beam` stays in `KNOWN_FAIL` with its last
-  figure of 596 of 609. The cause of the two raw_areas misses with positive margins has not been traced.
+- The float64 decoder check misses its gate after the log-softmax change, 601 of 620 (96.9 %) against 98 %
+  (`.ci/run` of bad352c, `make test`), and `numpy_beam` stays in `KNOWN_FAIL`. Of the 19 misses, eight have negative
+  margins (the lane found the likelier prefix) or zero. Six positive margins are below 0.006 nats, four of them below
+  1e-6, which is within the rounding of the Q5.13 and Q5.16 log-add tables. Three are larger and have not been traced:
+  0.15 nats (`array_counters`), 0.30 nats (`raw_areas`, the same chunk and margin as before the change, so the
+  saturating normalizer was not its cause) and 1.19 nats (`raw_areas`, kind 0 on saturating samples).
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
   The gate-level targets have not been run on the present RTL.
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
