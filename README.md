@@ -214,11 +214,6 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   detailed route peaked at 22.1 GB of the machine's 23 GB.
 - cgn_vpu is above cgn_mxu at the place-and-route size, with 203,632 cells in its lanes alone (`make synth-cgn_vpu`),
   because the depthwise engine keeps its own requantizers for throughput.
-- The float64 decoder check misses its gate, 596 of 609 (97.87 %) against 98 % in `make test`, and `numpy_beam` is
-  listed in `KNOWN_FAIL`. The population grew by 62 chunks with the new top-level tests. Of the 13 misses, eight have
-  negative margins (the lane found the likelier prefix), three are within 0.0005 nats, and two (0.30 and 0.74 nats)
-  are `raw_areas` chunks on kind 0 with saturating sample patterns. Every miss is on kind 0 at width 8, and each
-  matches the C++ model bit for bit (Verification Plan, sections 2.4 and 5.3).
 - DW_WAIT counts 116,691 cycles in `perf` (`make test`) against near zero, partly while the array is busy elsewhere, and
   about 1,100 array cycles idle at each DWPW boundary, because a channel group waits for the previous layer's last post.
 - A convolution that reads the previous layer's output waits for the whole previous layer after its first time block.
