@@ -108,10 +108,47 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_beam_search (block) | 34,848 at floorplan | | 0 | | | | | | Placement | not recorded | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
 | cgn_beam_queue (block) | 30,956 instances | 4,009.8 | 0 | +24.5 | +29.9 | | | | Global route; detailed route not finished | a2a429a, present | `make pnr UNIT=cgn_beam_queue NUM_CORES=2` |
 | cgn_beam, rest | 19,684 | | 34 | | | | | | Floorplan | 67be77b, present | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
-| cgn_sig_hist (block) | 30,414 at floorplan | | 0 | | | | | | Placement | not recorded | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
-| cgn_sig, rest | 16,056 | | 1 | | | | | | Floorplan | not recorded | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
+| cgn_sig_hist (block) | 30,414 at floorplan | 3,842.1 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig_hist PNR_STAGE=floorplan NUM_CORES=1` |
+| cgn_sig, rest | 16,056 at floorplan | 2,260.3 (standard cells) | 1 | | | | | | Floorplan on the block's floorplan abstract | 0426c58, present | `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=cgn_sig WORK_HOME=$PWD/build/pnr/cgn_sig CGN_BLOCKS=cgn_sig_hist CGN_BLOCK_DIR=$PWD/build/pnr/cgn_sig_blocks NUM_CORES=1 floorplan` |
+| cgn_sig, whole | 51,328 at floorplan | 6,390.8 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig PNR_BLOCKS_cgn_sig= PNR_STAGE=floorplan NUM_CORES=1` |
 
 Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics.
+
+The cgn_sig rows were measured on 0426c58, whose cgn_sig RTL equals that of 7bf8840. The rest was floorplanned by the flow directly, because `make pnr` takes a block abstract from placement at the earliest. Its block abstract was written from 2_floorplan (`do-generate_abstract` with `ABSTRACT_SOURCE=2_floorplan` and `CGN_BLOCK_OF=cgn_sig`) and copied into build/pnr/cgn_sig_blocks. An earlier run on unrecorded RTL had taken the block to placement with the same floorplan count. Every synthesis and floorplan of cgn_sig took less than 3 minutes and 0.6 GB on one core.
+
+cgn_sig was synthesized in three ways, with the results given in the table below. The floorplan adds one tie cell for each asynchronous set pin (3,679 whole).
+
+| Netlist | Cells at synthesis | Cells at floorplan | Flops | Area at synthesis (um2) |
+|---|---:|---:|---:|---:|
+| Whole, flattened | 47,645 | 51,328 | 6,368 | 6,229.7 |
+| Whole, cgn_sig_hist kept as a module | 42,964 | 46,646 | 6,368 | 5,958.0 |
+| In parts, block and rest | 26,870 + 15,918 = 42,788 | 30,414 + 16,056 = 46,470 | 3,804 + 2,564 | 3,687.1 + 2,254.2 |
+
+The second netlist was made by the flow's `synth` with a `SYNTH_CANONICALIZE_TCL` script that sets `keep_hierarchy` on `cgn_sig_hist$*`, as gate_hier.tcl does. Its WC setup slack of data paths at synthesis is +849 ps against +876 ps flattened.
+
+Nothing is optimized across the block boundary. The inputs of cgn_sig_hist carry no constants and all its outputs are used, and kept as a module inside cgn_sig it maps to 26,863 cells against 26,870 alone. The 4,857 cells come from ABC, which maps the flattened unit as one network and builds the 256 bin counters of cgn_sig_hist (3,328 flops) differently. Counted by the flops each cell drives, the counter update takes 16,153 cells flattened against 11,321 in the block, and the rest of cgn_sig takes 289 fewer. In the block most counter bits need one OAI22x1 ahead of the flop. Flattened, most take a NAND2x1 and an OA211x2 or AO32x1 with a one-load BUFx2 at the flop input, 2,672 such buffers in all, and the deepest counter input grows from 17 to 22 gate levels. The cell types that differ are given in the table below.
+
+| Cell | Whole, flattened | In parts | Difference |
+|---|---:|---:|---:|
+| BUFx2 | 7,215 | 4,115 | +3,100 |
+| OA211x2 | 6,041 | 4,030 | +2,011 |
+| NAND2x1 | 6,019 | 4,099 | +1,920 |
+| AO32x1 | 618 | 190 | +428 |
+| OR3x1 | 2,226 | 1,837 | +389 |
+| OAI22x1 | 856 | 3,557 | -2,701 |
+| Other types | 24,670 | 24,960 | -290 |
+| Total | 47,645 | 42,788 | +4,857 |
+
+No route of cgn_sig has been started. The estimates in the table below scale the floorplan counts by the whole routes so far, about 30,000 cells an hour and 0.3 GB for every 1,000 cells (18 GB at 60,000). They are lower bounds, because placement and clock tree synthesis add buffers, and cgn_trace peaked at 1.4 times that memory.
+
+| Layout | Cells at floorplan | Route time | Peak memory |
+|---|---:|---:|---:|
+| Whole, flattened | 51,328 | 103 min | 15.4 GB |
+| Whole, cgn_sig_hist kept as a module | 46,646 | 93 min | 14.0 GB |
+| cgn_sig_hist (block) | 30,414 | 61 min | 9.1 GB |
+| cgn_sig, rest | 16,056 | 32 min | 4.8 GB |
+
+cgn_sig stays in parts. The block and the rest routed one after the other take 93 minutes, as long as a whole route with cgn_sig_hist kept as a module, but peak at 9.1 GB, which fits beside the gate-level runs with more than 6 GB left free. A whole route needs 14 to 15 GB and so the machine to itself, and at the memory rate of cgn_trace it would need about 22 GB. The parts cost a second run, the block abstract and the open points of the parts method in section 6. A whole layout of cgn_sig should keep cgn_sig_hist as a module in synthesis, which saves 4,681 cells, about 10 minutes and 1.4 GB.
 
 ## 5 Gate-level runs
 
@@ -150,7 +187,7 @@ Release 1.0 is not declared, because not every unit has passed `make pnr`. The o
 - `check_power_grid` fails on the floorplans of cgn_beam and cgn_vpu on unplaced tie cells, and for cgn_vpu it stops listing after 1,000 instances, so not every macro is shown connected.
 - The rest of cgn_vpu has -40 ps hold at WC and -48 ps at BC before clock tree synthesis, more than the 20 ps minimum input delay explains, and the paths have not been examined.
 - The growth of the rest of cgn_vpu at synthesis from 27,841 to 44,869 cells has not been traced.
-- cgn_sig in parts has 4,857 cells fewer than whole (42,788 against 47,645) with the same flops, and the difference has not been traced.
+- cgn_sig has reached floorplan only, in parts and whole, and is kept in parts because a whole route is estimated at 14 GB or more against 9.1 GB for its block (section 4).
 - cgn_vpu is above cgn_mxu, with 203,632 cells in its lanes alone, because the depthwise engine keeps its own requantizers for throughput.
 - Nothing repairs hold after detailed routing, and routed BC hold ends as low as +17 ps (cgn_trace), inside the 30 ps margin.
 - The reference pin is the first flop by name and can be clocked early (767 ps against a median of 810 ps at BC in the rest of cgn_mxu).
