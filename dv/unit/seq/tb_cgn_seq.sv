@@ -337,6 +337,10 @@ module tb_cgn_seq;
     int size;
   } access_t;
   access_t layer_access [$];
+
+  // Output rows written by each post, against which depthwise reads are checked
+  access_t out_writes   [$];
+  longint  dw_raw_hits;
   longint  dw_due       [$];
   int      dws_done;
   longint  dw_done_cycle[int];
@@ -437,6 +441,9 @@ module tb_cgn_seq;
     for (int i = layer_access.size() - 1; i >= 0; i--) begin
       if (layer_access[i].layer < layers_done) layer_access.delete(i);
     end
+    for (int i = out_writes.size() - 1; i >= 0; i--) begin
+      if (out_writes[i].layer < layers_done - 1) out_writes.delete(i);
+    end
     ch.first_dwpw = -1;
 
     t_in          = int'(c.samples);
@@ -517,6 +524,9 @@ module tb_cgn_seq;
             layer_access.push_back('{layer: gl, blk: b, group: og,
                                    base: int'(r.out_base) + t0 * row_bytes(cout),
                                    size: cnt * row_bytes(cout)});
+            out_writes.push_back('{layer: gl, blk: b, group: og,
+                                 base: int'(r.out_base) + t0 * row_bytes(cout),
+                                 size: cnt * row_bytes(cout)});
           end
         end
         for (int og = 0; og < n_og; og++) begin
@@ -640,6 +650,45 @@ module tb_cgn_seq;
              e.group,
              b
              ));
+      end
+    end
+  endfunction
+
+  // The rows a command reads, wherever its input lies, against the output
+  // rows of the layer before. Rows of another channel group are skipped, so
+  // the check is exact when the two maps are offset by whole rows.
+  function automatic void check_dw_read(exp_dw_t e);
+    int rb, lo, hi, lo_byte, hi_byte;
+    if (e.lidx == 0) return;
+    rb      = row_bytes(e.channels);
+    lo      = (e.t0 - e.pad < 0) ? 0 : e.t0 - e.pad;
+    hi      = e.t0 + e.count - 1 + (e.kernel - 1) * e.dilation - e.pad;
+    hi      = (hi > e.t_len - 1) ? e.t_len - 1 : hi;
+    lo_byte = e.in_base + lo * rb;
+    hi_byte = e.in_base + (hi + 1) * rb;
+    foreach (out_writes[i]) begin
+      access_t w;
+      int key;
+      bit same_columns;
+      w = out_writes[i];
+      if (w.layer != e.layer - 1 || !(w.base < hi_byte && lo_byte < w.base + w.size)) continue;
+      same_columns = (lay_nog[w.layer] == 1)
+          || (((e.in_base - w.base) % rb) == 0 && w.group == e.group);
+      if (!same_columns) continue;
+      key = w.layer * 100000 + w.blk * 100 + w.group;
+      if (!post_done_at.exists(key) || post_done_at[key] >= last_empty_cycle) begin
+        cgn_layer_t prev, cur;
+        prev = programs[e.chunk % NumSlots][e.lidx-1];
+        cur  = programs[e.chunk % NumSlots][e.lidx];
+        dw_raw_hits++;
+        fail($sformatf(
+             "depthwise layer %0d block %0d group %0d read bytes %0d to %0d before block %0d of layer %0d landed there",
+             e.layer, e.blk, e.group, lo_byte, hi_byte, w.blk, w.layer));
+        if (dw_raw_hits <= 8) begin
+          $display("  layer before: cout %0d out_base %0d, this layer: cin %0d in_base %0d dw_base %0d dw k %0d d %0d pad %0d, %0d steps in %0d-step blocks",
+                   prev.cout, prev.out_base, cur.cin, cur.in_base, cur.dw_base, cur.dw_kernel,
+                   cur.dw_dilation, cur.dw_pad, e.t_len, lay_blen[e.layer]);
+        end
       end
     end
   endfunction
@@ -1282,6 +1331,7 @@ module tb_cgn_seq;
             fail($sformatf("depthwise of layer %0d before its parameters arrived", e.layer));
           end
           check_dw_input(e);
+          check_dw_read(e);
           check_dw_half(e);
           if (layers_done < e.layer) begin
             dws_early++;
@@ -1318,6 +1368,7 @@ module tb_cgn_seq;
     dws_total      = 0;
     dws_early      = 0;
     dws_aliased    = 0;
+    dw_raw_hits    = 0;
     dwpw_narrow    = 0;
     dwpw_partial   = 0;
     dw_wait_cycles = 0;
@@ -1561,6 +1612,16 @@ module tb_cgn_seq;
     return layers;
   endfunction
 
+  // A DWPW layer whose input starts one block into the output of the layer
+  // before. Both maps have whole rows of A bytes, so block 0 of the depthwise
+  // reads rows that block 1 of the layer before writes. VERIFY accepts the
+  // placement, because it checks overlaps within a layer only.
+  function automatic int make_dw_offset(int slot);
+    programs[slot][0] = conv_layer(1, A, 5, 1, 2, 0, 0);
+    programs[slot][1] = dwpw_layer(A, 5, 1, 1, 0, 300 * A, 0, 900 * A, 1'b0);
+    return 2;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Timed measurements
   // ---------------------------------------------------------------------------
@@ -1602,7 +1663,7 @@ module tb_cgn_seq;
   // Chunk source and lane starts
   // ---------------------------------------------------------------------------
   // kind 0 is a random program, 1 a DWPW chain, 2 and 3 the reference network
-  // and its variant, 4 the largest network
+  // and its variant, 4 the largest network, 5 the offset depthwise input
   task automatic offer_chunk(int n, bit abort, int kind);
     cgn_ctx_t c;
     int       slot;
@@ -1610,7 +1671,10 @@ module tb_cgn_seq;
     int       samples;
 
     slot = n % NumSlots;
-    if (kind == 4) begin
+    if (kind == 5) begin
+      samples = 600;
+      layers  = make_dw_offset(slot);
+    end else if (kind == 4) begin
       samples = 5120;
       layers  = make_max_layers(slot);
     end else if (kind >= 2) begin
@@ -1737,6 +1801,7 @@ module tb_cgn_seq;
     blk_posts_done.delete();
     half_readers.delete();
     layer_access.delete();
+    out_writes.delete();
     dw_done_cycle.delete();
     layer_base      = 0;
     layers_done     = 0;
@@ -1973,6 +2038,19 @@ module tb_cgn_seq;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    // Depthwise input offset into the map of the layer before
+    for (int n = 0; n < 4; n++) begin
+      offer_chunk(NumChunks + 3000 + n, 1'b0, 5);
+    end
+    drain("offset depthwise input run");
+    $display("%0d depthwise reads of rows not yet landed", dw_raw_hits);
+    if ($test$plusargs("directed_only")) begin
+      if (errors > 0 && chunks_failed == 0) chunks_failed = 1;
+      $display("%0d passed, %0d failed", chunks_passed, chunks_failed);
+      if (chunks_failed > 0) $fatal(1, "tb_cgn_seq: %0d errors", errors);
+      $finish;
+    end
+
     // DWPW chains, then random programs, both with chunks overlapping
     for (int n = 0; n < NumChunks; n++) begin
       offer_chunk(n, (n % 64) == 40, (n < NumChunks / 3) ? 1 : 0);
@@ -2015,6 +2093,7 @@ module tb_cgn_seq;
         "%0d depthwise commands placed against an aliasing earlier region, %0d narrow and %0d partial-word DWPW layers",
         dws_aliased, dwpw_narrow, dwpw_partial);
     $display("%0d chunks accepted while the chunk before was still running", chunks_overlapped);
+    $display("%0d depthwise reads of rows not yet landed over the whole run", dw_raw_hits);
     $display("array vectors: %0d strided, %0d pointwise, %0d both, %0d other, %0d counted in another class",
              array_vectors[1], array_vectors[2], array_vectors[3], array_vectors[0], array_misclassed);
     if (array_vectors[1] == 0 || array_vectors[2] == 0) begin
