@@ -44,7 +44,7 @@ TOP_SEEDS  ?= 1 2 3
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
 KNOWN_FAIL ?= numpy_beam
 
-.PHONY: all ci lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary \
+.PHONY: all ci lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary unit-run-dma_bounds \
         $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
 
 all: lint elab test
@@ -132,7 +132,21 @@ unit-run-$(1)_pnr: $(BUILD)/unit_pnr/$(1)/Vtb_cgn_$(1)
 endef
 $(foreach u,$(UNIT_TESTS_PNR),$(eval $(call unit_pnr_run,$(u))))
 
-unit: $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr)
+# Bound cases of cgn_dma, one simulation each, because a fired assertion ends its run
+DMA_BOUNDS := $(BUILD)/unit/dma_bounds/Vtb_cgn_dma_bounds
+
+$(DMA_BOUNDS): dv/unit/dma/bounds.f dv/unit/dma/tb_cgn_dma_bounds.sv $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+	@mkdir -p $(dir $@)
+	$(VERILATOR) --binary $(VFLAGS) $(VLT) -f dv/unit/dma/bounds.f --top-module tb_cgn_dma_bounds -Mdir $(dir $@) \
+	  > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }
+
+unit-run-dma_bounds: $(DMA_BOUNDS) dv/unit/dma/bounds.py
+	@mkdir -p $(BUILD)/results
+	@$(PYTHON) dv/unit/dma/bounds.py $(DMA_BOUNDS) $(BUILD)/unit/dma_bounds/runs $(VRUN) +verilator+seed+$(SEED) \
+	  > $(BUILD)/results/unit_dma_bounds.log 2>&1; rc=$$?; echo $$rc > $(BUILD)/results/unit_dma_bounds.rc; \
+	  echo "unit dma_bounds: $$(grep -E "passed, [0-9]+ failed" $(BUILD)/results/unit_dma_bounds.log | tail -1)"; exit $$rc
+
+unit: $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr) unit-run-dma_bounds
 
 TB_SRC := $(shell find rtl dv/tb dv/model -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp' -o -name '*.h' 2>/dev/null)
 
@@ -199,6 +213,7 @@ sweep-summary:
 
 # Every binary of the test target, for a build step with fewer parallel jobs than the runs
 binaries: $(foreach u,$(UNIT_TESTS),$(BUILD)/unit/$(u)/Vtb_cgn_$(u)) $(foreach u,$(UNIT_TESTS_PNR),$(BUILD)/unit_pnr/$(u)/Vtb_cgn_$(u)) $(BUILD)/model/model_selftest \
+          $(DMA_BOUNDS) \
           $(if $(strip $(TOP_TESTS_SMALL)),$(BUILD)/top_small/Vtb_top) \
           $(if $(strip $(TOP_TESTS_DEFAULT)),$(BUILD)/top_default/Vtb_top)
 

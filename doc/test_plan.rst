@@ -24,44 +24,49 @@ the same regression.
 The unit testbenches are listed in the following table. Each is built from its ``files.f`` with the top module
 ``tb_cgn_<name>``, ends with the line ``<N> passed, <M> failed`` and exits non-zero on any failure.
 
-===========  =============================================  ===========================================================
-Name         Testbench                                      Scope
-===========  =============================================  ===========================================================
-``beam``     ``dv/unit/beam/tb_cgn_beam.sv``                Back-pointer words, log-probabilities and frame period
-                                                            against the C++ reference decoder, both hash widths
-``trace``    ``dv/unit/trace/tb_cgn_trace.sv``              Traceback, result area writes, statuses and bank releases
-``cmd``      ``dv/unit/cmd/tb_cgn_cmd.sv``                  Rings, dispatch checks, reorder buffer, completions, halt
-``dw``       ``dv/unit/dw/tb_cgn_dw.sv``                    Depthwise engine against the depthwise formula, every kernel
-                                                            and dilation, narrow and wide maps, rate and overhead,
-                                                            back-to-back command time, every word of a command
-                                                            written by its done pulse
-``dma``      ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing
-``mtab``     ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads
-``mxu``      ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums at both array sizes, passes and backpressure,
-                                                            runs after resets in four states
-``regs``     ``dv/unit/regs/tb_cgn_regs.sv``                Register map, access rules, events, counters, slot commands
-``seq``      ``dv/unit/seq/tb_cgn_seq.sv``                  Loop nest, window and pass commands, depthwise ordering,
-                                                            MaxLayers chunks of MaxSamples until the progress counts
-                                                            wrap, at both configurations, the array class of every
-                                                            cycle against an array model holding two passes
-``sig``      ``dv/unit/sig/tb_cgn_sig.sv``                  Median, MAD, scale, INT8 input and reports, counts at
-                                                            beat and word edges, full bins, both gain extremes
-``spad``     ``dv/unit/spad/tb_cgn_spad.sv``                Window reads, port arbitration, longest waits of every
-                                                            stream and the window reader, data integrity, window
-                                                            fields at their edges, also with the 8-bank layout
-                                                            configuration of cgn_spad
-``vpu``      ``dv/unit/vpu/tb_cgn_vpu.sv``                  Requantization, activation, residual, depthwise, logits,
-                                                            every output byte of a post written by its done pulse,
-                                                            a rerun after a reset with commands in flight, one lane
-                                                            at the limits of sums, bias, multiplier, shift and
-                                                            residual
-===========  =============================================  ===========================================================
+==============  =============================================  ===========================================================
+Name            Testbench                                      Scope
+==============  =============================================  ===========================================================
+``beam``        ``dv/unit/beam/tb_cgn_beam.sv``                Back-pointer words, log-probabilities and frame period
+                                                               against the C++ reference decoder, both hash widths
+``trace``       ``dv/unit/trace/tb_cgn_trace.sv``              Traceback, result area writes, statuses and bank releases
+``cmd``         ``dv/unit/cmd/tb_cgn_cmd.sv``                  Rings, dispatch checks, reorder buffer, completions, halt
+``dw``          ``dv/unit/dw/tb_cgn_dw.sv``                    Depthwise engine against the depthwise formula, every kernel
+                                                               and dilation, narrow and wide maps, rate and overhead,
+                                                               back-to-back command time, every word of a command
+                                                               written by its done pulse
+``dma``         ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing
+``dma_bounds``  ``dv/unit/dma/tb_cgn_dma_bounds.sv``           Every client's request ending at 2^40 and one beat past
+                                                               it, request counters at and past their bounds
+``mtab``        ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads
+``mxu``         ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums at both array sizes, passes and backpressure,
+                                                               runs after resets in four states
+``regs``        ``dv/unit/regs/tb_cgn_regs.sv``                Register map, access rules, events, counters, slot commands
+``seq``         ``dv/unit/seq/tb_cgn_seq.sv``                  Loop nest, window and pass commands, depthwise ordering,
+                                                               MaxLayers chunks of MaxSamples until the progress counts
+                                                               wrap, at both configurations, the array class of every
+                                                               cycle against an array model holding two passes
+``sig``         ``dv/unit/sig/tb_cgn_sig.sv``                  Median, MAD, scale, INT8 input and reports, counts at
+                                                               beat and word edges, full bins, both gain extremes
+``spad``        ``dv/unit/spad/tb_cgn_spad.sv``                Window reads, port arbitration, longest waits of every
+                                                               stream and the window reader, data integrity, window
+                                                               fields at their edges, also with the 8-bank layout
+                                                               configuration of cgn_spad
+``vpu``         ``dv/unit/vpu/tb_cgn_vpu.sv``                  Requantization, activation, residual, depthwise, logits,
+                                                               every output byte of a post written by its done pulse,
+                                                               a rerun after a reset with commands in flight, one lane
+                                                               at the limits of sums, bias, multiplier, shift and
+                                                               residual
+==============  =============================================  ===========================================================
 
 CI runs each unit testbench once, with ``+verilator+seed+<SEED>`` and ``+seed=<SEED>`` from the ``SEED`` of ``make``
 (1 unless given). The ``dma``, ``regs``, ``sig`` and ``spad`` testbenches draw their stimulus from ``+seed``, and the
 others ignore it and draw theirs from ``$urandom``, which ``+verilator+seed`` seeds. ``make sweep-unit-<name>``
 passes both plusargs for every seed of ``SEEDS``, and ``make sweep-top-<test>`` runs a small-build test in the same
 way. The sweep over seeds 4 to 11 is given in section 2.5.
+
+``dma_bounds`` is built from ``dv/unit/dma/bounds.f`` and runs each of its cases as a simulation of its own
+(section 4.5). Its stimulus is fixed, and its closing line counts cases.
 
 2.2 Top-level tests
 -------------------
@@ -969,7 +974,44 @@ Error on the last beat of a burst                    ``err_timing``             
 Lanes' result writes take turns                      ``dma``, ``lanes``,          ``cp_dma_results_both_lanes``
                                                      ``meet``
 Read priority among clients that wait                ``dma``, ``read_order``      none
+Client request ending at 2^40 passes, one beat past  ``dma_bounds``, ``dma``      none
+it fires that client's top assertion
+Read, load read, buffer and tile counts held at      ``dma_bounds``               none
+their bounds pass, one past fires the bound
+assertion
 ===================================================  ===========================  ===================================
+
+Every client of cgn_dma must keep its requests at or below 2^40 (Architecture, section 2), and cgn_dma asserts this
+in simulation with one a_<client>_top assertion per client port. The ``dma_bounds`` testbench drives cgn_dma alone
+at the default configuration and runs each case as a simulation of its own, because a fired assertion ends the run.
+Each of the eight clients (descriptor, sample, model load, parameter, weight, completion and both result lanes) sends
+one request that ends exactly at 2^40 and the same request one beat higher. A request address is 32-byte aligned, so
+one beat is the smallest step past 2^40. The requests are 2, 80, 48, 264, 128, 2 and 70 beats long, so that the
+sample, model load, parameter and result requests are split into several bursts below the top. A request at 2^40 must return or write every
+beat at its own address and raise no assertion. A request one beat past it must report that client's assertion by
+name and no other, and its last beat goes out at address 0.
+
+The following assertions bound counters of cgn_dma rather than addresses, and no client request of any address or
+length can reach them. A read burst is granted only while fewer than 16 reads and fewer than 4 model load reads are
+open and the client's buffer has room for the whole burst, and a weight request is taken only while a tile half is
+free. The counters leave their range only on a read beat that no AR asked for, or, for the tile count, on a weight
+request of more than one tile. Each case in the following table must report its assertion by name, and may report
+only the other assertions listed with it. A matching case holds each count at its bound and must pass without an
+assertion.
+
+=========================  ===================================  ==============================  =======================
+Assertion                  Breach                               Also reported                   Case at the bound
+=========================  ===================================  ==============================  =======================
+``a_reads_bound``          R beat with RLAST on unused ID 5,    ``a_r_known``                   16 reads open
+                           no read open
+``a_load_bound``           R beat with RLAST on ID 4, no read   ``a_reads_bound``,              4 model load reads
+                           open                                 ``a_r_expected``,               open
+                                                                ``a_free_bound``
+``a_free_bound``           R beat on ID 1 without RLAST, no     ``a_r_expected``                64 sample beats
+(cgn_dma_rbuf)             read open                                                            reserved
+``a_alloc_bound``          Weight request of two tiles          ``a_wgt_beats``,                Two tiles held, a third
+(cgn_dma_tile)                                                  ``a_fill_owned``                request waiting
+=========================  ===================================  ==============================  =======================
 
 4.6 Normalization
 -----------------

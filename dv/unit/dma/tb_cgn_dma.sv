@@ -1167,7 +1167,7 @@ module tb_cgn_dma;
   endtask
 
   // Requests that end exactly at 2^40. One that runs past it is outside the request contract and
-  // trips the a_*_top assertions of cgn_dma, so it is not driven here.
+  // trips the a_*_top assertions of cgn_dma, so it is driven by tb_cgn_dma_bounds, one run per case.
   task automatic dir_address_top();
     dir_reset();
     axi_rsp.ar_ready = 1'b1;

@@ -113,6 +113,7 @@ are given in the following table.
 | Margins of the 19 float64 misses in that run | seven negative and one zero, six from 4e-9 to 0.0052 nats, three of 0.15, 0.30 and 1.19 nats | reported | `make test` (`numpy`, `beam_check.py`) |
 | Integer convolutions recomputed by NumPy and compared with the array's sums | 12,422 of 12,422 | all | `make test` (`numpy`, `check_conv.py`) |
 | Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,306 of 5,311), 99.7 % branches (1,359 of 1,363); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
+| cgn_dma requests of every client ending at 2^40 and one beat past it, and the request counters of cgn_dma at and one past their bounds, one simulation per case | 24 of 24 cases, each run past a bound reporting its own assertion by name | every case | `make unit-run-dma_bounds` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
 | Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (bad352c) | 24.4 min, every check passed; CPU time not recorded | aim of 30 min | `.ci/run` |
 | Peak of the summed resident memory of every process of that run | 13.1 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
@@ -238,8 +239,8 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   The gate-level targets have not been run on the present RTL.
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
-- The simulation-only assertions that no DMA client request ends above 2^40 have not been shown to fire, because the
-  unit test now drives only requests that the contract allows, and no analysis shows that a weight tile fetch stays
-  within the weight image beyond the VERIFY bounds.
+- No analysis shows that the weight tile fetches of a verified program stay within its weight image beyond the bounds
+  that VERIFY checks (Interface Specification, section 7.3). The simulation assertion `a_wgt_top` of cgn_dma flags a
+  tile request that ends above 2^40, and `make unit-run-dma_bounds` shows that it fires.
 - A full `.ci/run` took 44.9 minutes on this machine in an earlier stop and 24.4 minutes at the last commit, against the
   aim of 30, because machines here differ in load. The coverage builds and runs repeat most of the test step.
