@@ -85,7 +85,7 @@ syn/flow_report.py then reads synth_stat.txt, every stage summary and, after rou
 
 ## 4 Results
 
-The table below gives the latest layout result of every unit and block at the place-and-route configuration as of 7bf8840, whose RTL equals that of d2b089b. Slack is that of data paths in ps, and the RTL commit column names the commit that was laid out. "Present" means the synthesized RTL of that unit has not changed since, "older" means it has and the unit must be routed again, and "not recorded" means the run's commit was not written down. Rows short of clock tree synthesis give no slack, because their figures are taken before placement with ideal clocks, and only routed rows give a DRC count.
+The table below gives the latest layout result of every unit and block at the place-and-route configuration as of 7bf8840, whose RTL equals that of d2b089b. Slack is that of data paths in ps, and the RTL commit column names the commit that was laid out. "Present" means the synthesized RTL of that unit has not changed since, "older" means it has and the unit must be routed again, and "not recorded" means the run's commit was not written down. Rows short of clock tree synthesis give no slack, because their clocks are still ideal, and only routed rows give a DRC count.
 
 | Unit or block | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Stage reached | RTL commit | Make command |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|---|
@@ -104,7 +104,7 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_spad, rest | 27,441 | | 65 | | | | | | Floorplan | 67be77b, present | `make pnr UNIT=cgn_spad PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
 | cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | Passed | 8750d4e, present | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
 | cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | Passed | 13c2600, present | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
-| cgn_vpu, rest | 50,877 | | 100 | | | | | | Floorplan | 67be77b, present | `make pnr UNIT=cgn_vpu PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
+| cgn_vpu, rest | 58,241 | 96,920.8 | 100 | | | | | | Placement | 0426c58, present | `make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=1` |
 | cgn_beam_search (block) | 34,848 at floorplan | | 0 | | | | | | Placement | not recorded | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
 | cgn_beam_queue (block) | 30,956 instances | 4,009.8 | 0 | +24.5 | +29.9 | | | | Global route; detailed route not finished | a2a429a, present | `make pnr UNIT=cgn_beam_queue NUM_CORES=2` |
 | cgn_beam, rest | 19,684 | | 34 | | | | | | Floorplan | 67be77b, present | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
@@ -112,6 +112,41 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_sig, rest | 16,056 | | 1 | | | | | | Floorplan | not recorded | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
 
 Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics.
+
+The rest of cgn_vpu reads its 32 lanes from the abstracts of their placement. `make pnr UNIT=cgn_vpu PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` on 0426c58 reproduced 44,869 cells at synthesis and 50,877 at floorplan, and the run was then taken on to placement with the blocks kept. The two runs took 8 minutes, the lanes to placement included, and 11 minutes on one core and peaked at 0.7 and 2.2 GB, the latter in global placement (296 s). Placement results are given in the table below, with parasitics estimated from placement and ideal clocks.
+
+| Figure | WC | BC |
+|---|---:|---:|
+| Setup, data (ps) | +499.3 | +1,341.3 |
+| Hold, data (ps) | +1.0 | -27.6 |
+| Data endpoints failing hold | 0 | 706 |
+| Data endpoints below the 30 ps hold margin | 597 | 7,952 |
+
+The macro columns place legally. Detailed placement found no overlap, row or site problem and moved cells by 0.31 um on average and 27.7 um at most. Standard cells take 5.8 percent of the core and 41 percent with the macros, against a `PLACE_DENSITY` of 0.60. Routability-driven global placement did not reach its congestion target and kept about 3 percent of the routing tiles overflowed in its own estimate. A global route of the placement alone, with the clock as one unbuffered net and no hold buffers, routed all 63,788 nets with no overflow at 9.9 percent use of M2 to M7. Global placement removed the 3,704 synthesis buffers and added 1,657 port buffers and about 9,400 buffers on long wires, which gives the 58,241 cells. The worst setup path runs from `u_dw.prod_first_q` to `acc_first_i` of the depthwise lanes through five cells. `check_power_grid` finds every shape of VDD and VSS connected at placement.
+
+Every data endpoint that fails hold before clock tree synthesis has no logic on its path other than a port buffer, and most of them are write pins of register files. The register-file models ask 50 ps of hold at every slew in both corners, so with the 25 ps clock uncertainty the data must arrive 75 ps after the ideal edge. A port delivers it after the 20 ps minimum input delay and 7 ps of drive at BC (15 ps at WC), and a register after 48 to 58 ps of clock-to-output delay at BC. The worst floorplan paths are the 128 bits of `dw_rsp_rdata_i` into the depthwise word queue (`u_dw.u_fetch.u_words`) and the 128 bits of `rr_rsp_rdata_i` into the residual queue (`u_prefetch.u_res_queue`), both fakeregfile_64x64, at -47.8 ps at BC and -39.9 ps at WC. No lane pin fails hold. The worst lane input has +79 ps at WC and +26 ps at BC, so the insertion arcs of the lane models take no part. The input delays follow the clock of the reference register, and clock tree synthesis balances the macros against the registers, so the tree is not expected to remove these failures, and hold repair must raise each of them to the margin. The failing endpoints are counted by start and end in the table below, with the worst slack in ps.
+
+| Start to end | Floorplan WC | Floorplan BC | Placement WC | Placement BC |
+|---|---:|---:|---:|---:|
+| Input port to register-file write pin | 256 at -39.9 | 258 at -47.8 | 0 | 195 at -27.6 |
+| Register to register-file write pin | 0 | 2,579 at -27.3 | 0 | 511 at -26.6 |
+| `sum_i` to `acc_q`, and one port to a register | 512 at -19.1 | 513 at -11.3 | 0 | 0 |
+| Anything to a lane pin | 0 | 0 | 0 | 0 |
+
+Of the 7,952 endpoints below the margin at BC after placement, 1,315 are register-file writes, 566 are ports into registers, 80 are lane pins and 602 are other register-to-register paths. The other 5,389 are load-enable loops of a flop onto itself, the staging registers among them, and no clock tree changes their slack, so the 30 ps margin alone puts them up for hold repair.
+
+At synthesis the rest of cgn_vpu grew from 27,841 cells, 4,026 flops and 124 register files on 4b117f7 to 44,869 cells, 9,347 flops and 68 register files on 0426c58. Both flat figures were reproduced with the present flow settings. The growth was located with the flow's own synthesis of both commits under `SYNTH_HIERARCHICAL=1` and `SYNTH_MINIMUM_KEEP_SIZE=0`, added to the arguments of `make pnr UNIT=cgn_vpu`, which keeps every module and gives the figures in the table below. The hierarchical totals are 900 to 1,600 cells above the flat ones, because no logic is merged across module ports.
+
+| Part of the rest | Cells, 4b117f7 | Flops, 4b117f7 | Cells, 0426c58 | Flops, 0426c58 |
+|---|---:|---:|---:|---:|
+| cgn_vpu_param with its RAM wrappers and stages | 1,874 | 453 | 19,264 | 5,769 |
+| cgn_vpu, own logic | 5,209 | 1,395 | 5,465 | 1,395 |
+| cgn_vpu_dw, own logic | 15,274 | 1,385 | 15,270 | 1,390 |
+| Fetch, prefetch, output, queues and FIFOs | 6,415 | 864 | 6,430 | 864 |
+| Total, hierarchical | 28,772 | 4,097 | 46,429 | 9,418 |
+| Total, flat | 27,841 | 4,026 | 44,869 | 9,347 |
+
+The parameter buffers hold 17,390 of the 17,657 added cells and 5,316 of the added flops. Since 7cb6469 the records and depthwise weights are staged in registers (cgn_vpu_stage), which at full size replaced 64 flop arrays. At the place-and-route configuration these buffers were already register files, so the stages only add registers. They are a pointwise and a depthwise record stage of 864 bits each (16 lanes of 54 bits), a weight stage of 1,920 bits (16 lanes of 15 taps of 8 bits) and the two 864-bit records in use, 5,376 bits in all. Each bit is a flop with a two-gate load multiplexer and its share of the enable buffers, about 3.3 cells. The weight stage alone is 6,329 cells, each record stage 2,865, and cgn_vpu_param itself 7,178. The banks went from 88 fakeregfile_32x46 to 32 fakeregfile_64x64, which is the drop of 56 register files. The own logic of cgn_vpu grew by 256 cells with the staging handshake and the partial-word write of 6179c4f, and cgn_vpu_dw gained 5 flops with the fill request and the step-mask copies of d2ee05d.
 
 ## 5 Gate-level runs
 
@@ -146,10 +181,10 @@ Release 1.0 is not declared, because not every unit has passed `make pnr`. The o
 - The rest of cgn_dma has not been detailed-routed, and its two block clock pins hang without a leaf buffer at about 200 ps slew.
 - The detailed route of cgn_beam_queue has been started four times from its stored global route and never finished, once ended by the out-of-memory killer at 7.0 GB.
 - cgn_beam_search has reached placement only, and at 34,848 cells it is at the top of what one run can route here.
-- The macro columns of cgn_beam, cgn_spad and cgn_vpu have not been taken through placement, so it is not known whether their channels route.
-- `check_power_grid` fails on the floorplans of cgn_beam and cgn_vpu on unplaced tie cells, and for cgn_vpu it stops listing after 1,000 instances, so not every macro is shown connected.
-- The rest of cgn_vpu has -40 ps hold at WC and -48 ps at BC before clock tree synthesis, more than the 20 ps minimum input delay explains, and the paths have not been examined.
-- The growth of the rest of cgn_vpu at synthesis from 27,841 to 44,869 cells has not been traced.
+- The macro columns of cgn_beam and cgn_spad have not been taken through placement. Those of cgn_vpu place legally and global-route without overflow before clock tree synthesis, but have not been routed with a clock tree and hold buffers.
+- `check_power_grid` fails on the floorplan of cgn_beam on unplaced tie cells.
+- The rest of cgn_vpu has 7,952 data endpoints below the 30 ps hold margin at BC after placement. 1,315 are zero-logic writes into register files, whose models ask 50 ps of hold, and 5,389 are load-enable loops of a flop onto itself. Its clock tree synthesis and hold repair have not been run.
+- The rest of cgn_vpu is 58,241 cells at placement, above the 51,529 of cgn_trace, the largest design routed here. 5,376 of its flops stage parameter records and weights that register files already hold at this configuration.
 - cgn_sig in parts has 4,857 cells fewer than whole (42,788 against 47,645) with the same flops, and the difference has not been traced.
 - cgn_vpu is above cgn_mxu, with 203,632 cells in its lanes alone, because the depthwise engine keeps its own requantizers for throughput.
 - Nothing repairs hold after detailed routing, and routed BC hold ends as low as +17 ps (cgn_trace), inside the 30 ps margin.
