@@ -174,7 +174,7 @@ route of cgn_trace peaked at 22.1 GB, so it must run alone on a machine of 24 GB
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
 | cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +842 | +25 | 0 | 7bf8840 | `make pnr UNIT=cgn_regs NUM_CORES=1` |
-| cgn_cmd | 30,696 | 4,214.4 | 0 | +294 | +66 | +654 | +25 | 0 | a2a429a | `make pnr UNIT=cgn_cmd NUM_CORES=3` |
+| cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | 70783fc | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
 | cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | 67be77b | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
 | cgn_seq | 34,768 | 4,596.0 | 0 | +530 | +67 | +936 | +22 | 0 | 4b48d96 | `make pnr UNIT=cgn_seq` |
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | 7bf8840 | `make pnr UNIT=cgn_trace NUM_CORES=4` |

@@ -92,7 +92,7 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +842 | +25 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_regs NUM_CORES=1` |
 | cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | Passed | 67be77b, present | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_trace NUM_CORES=4` |
-| cgn_cmd | 30,696 | 4,214.4 | 0 | +294 | +66 | +654 | +25 | 0 | Passed on older RTL | a2a429a, older | `make pnr UNIT=cgn_cmd NUM_CORES=3` |
+| cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | Passed | 70783fc, present | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
 | cgn_seq | 34,768 | 4,596.0 | 0 | +530 | +67 | +936 | +22 | 0 | Passed on older RTL | 4b48d96, older | `make pnr UNIT=cgn_seq` |
 | cgn_mxu_row (block) | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu_acc (block) | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
