@@ -164,6 +164,11 @@ Test                    Build            Scope
                                          and three back to back
 ``read_order``          small            Read addresses taken one at a time, each choice made among clients
                                          that have long waited
+``cpl_order``           small            Completion writes in ring order, one at a time and after the
+                                         responses of their chunk's result writes, with chunks that finish
+                                         out of order
+``cpl_first``           small            A completion write and result writes waiting for AW together
+``commit_race``         small            COMMIT swept across the dispatch of a chunk one cycle at a time
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -497,6 +502,31 @@ Test                  Stimulus and expected result
                       address just taken is not counted. No address may go to an ID of lower priority than a
                       waiting client, and samples with model load, descriptors with model load and samples
                       with descriptors must each be found waiting together.
+``cpl_order``         Every completion write is compared with the write log. It must go to the next ring index,
+                      raise AWVALID only after the response of the completion before it (Caragana-NPU
+                      Architecture, section 3) and, for a chunk that wrote results, only after the response of
+                      its last result write. A chunk at the slot's limit runs ahead of short OK chunks and of
+                      PARAM, SLOT and DESC entries, so that later chunks finish first. Then the response of one
+                      completion write is held for 20,000 cycles with chunks ready behind it, and no other
+                      completion may be taken meanwhile. Last, twelve chunks with PARAM entries and a BUS chunk
+                      run with write responses returned newest first at 100 to 600 cycles. At least one chunk
+                      must finish its result writes ahead of a chunk before it in the ring.
+``cpl_first``         A short chunk runs ahead of two long ones. When its last result burst is taken, the DRAM
+                      model closes AW and holds that burst's response, so a result address of a long chunk
+                      waits at AW. The response is released and 3,000 cycles pass, so the short chunk's
+                      completion is due. AW then takes the waiting address and closes for 3,000 cycles, and
+                      the next address raised must be the completion. Four trials, and in at least one a result
+                      address must be raised right after the completion is taken, which shows that it waited
+                      beside the completion.
+``commit_race``       The staged width and floor differ from the active ones (8 and 1) in both fields, the
+                      floor set one above the chunk's MAD so that the floor flag tells the two apart. A chunk
+                      of 120 samples is posted and a COMMIT is offered so that the port takes it from 8 cycles
+                      after to 8 cycles before the chunk's dispatch, at a fixed DRAM latency of 24 cycles.
+                      Each chunk is checked against the prediction of the values its floor flag names, so a
+                      chunk that took the width of one side and the floor of the other fails the scoreboard.
+                      A dispatch in or before the cycle in which the port took the COMMIT must use the earlier
+                      values, and the earlier and committed values must each be found at adjacent offsets on
+                      one side of a single boundary.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -821,6 +851,8 @@ SQ_HEAD and CQ_TAIL wrap at 32,768 entries           ``soak``                   
 STATUS.IDLE only with nothing in flight              ``soak``                     none
 Rings across 4 GiB and 4 KiB, at the top of DRAM     ``ring_place``               none
 Fetched descriptors dropped by SQ_SIZE or SQ_BASE    ``stale_fetch``              none
+Completions in ring order, one at a time             ``cpl_order``                none
+Completion after its chunk's result responses        ``cpl_order``                none
 Halt on a failed completion write                    ``cmd``, ``cpl_error``       ``cp_cmd_halt``
 No read formed and nothing dispatched while halted   ``cmd``                      none
 Retry of the same completion after the halt          ``cmd``, ``cpl_error``       ``cp_cmd_halt_retry``
@@ -855,7 +887,7 @@ Fault on a fetch made while the chunk before runs    ``err_timing``             
 No result write after its error response             ``err_timing``               none
 Bursts stay in the areas of their chunk or slot      ``soak``, ``axi_stress``     none
 Result write error ends the lane's writes            ``trace``                    ``cp_trace_write_error``
-Snapshot at dispatch, COMMIT in the same cycle       ``random``                   ``cp_reg_commit``
+Snapshot at dispatch, COMMIT in the same cycle       ``commit_race``              ``cp_reg_commit``
 COMMIT after dispatch reaches only later chunks      ``soak``                     none
 Areas across 4 GiB, lengths at the slot's limit      ``ring_place``               none
 ===================================================  ===========================  ===================================
@@ -963,7 +995,7 @@ Read data interleaved across IDs                     ``dma``                    
 SLVERR or DECERR on a read                           ``dma``                      ``cp_dma_read_error``
 SLVERR or DECERR on a write                          ``dma``                      ``cp_dma_write_error``
 Write data held under backpressure                   ``dma``                      ``cp_dma_w_stall``
-Completion write ahead of result writes              ``dma``                      ``cp_dma_cpl_with_results``
+Completion write ahead of result writes              ``dma``, ``cpl_first``       ``cp_dma_cpl_with_results``
 Long held-low stretches, four response orders        ``axi_stress``               none
 Error on the last beat of a burst                    ``err_timing``               none
 Lanes' result writes take turns                      ``dma``, ``lanes``,          ``cp_dma_results_both_lanes``
@@ -1182,7 +1214,7 @@ Weight, parameter and VERIFY reads on IDs 2, 3 and 4          2          ``array
 Result writes of a chunk on one of IDs 8 and 9, both used     2          ``array_counters``                      traced
 Read priority among the read IDs                              2          ``read_order``, ``dma``                 traced
 At most four model load bursts outstanding                    2          ``abort_reload``                        added
-Completion writes ahead of result writes                      2          ``dma``                                 unit
+Completion writes ahead of result writes                      2, 11      ``cpl_first``, ``dma``                  traced
 Result writes of the two lanes take turns                     2, 11      ``meet``                                added
 Every configuration field in the CFG registers                3          every test (reset values)               yes
 Register map repeats every 4 KiB                              4.1        ``reg_port``                            added
@@ -1238,6 +1270,8 @@ Fetch only while enabled, not halted, with room               5.1        ``soak`
 SQ_HEAD advances at dispatch, entries below reusable          5.1        ``soak``                                yes
 SQ_TAIL moved back takes up to a lap of old entries           5.1        ``sq_rewind``                           added
 Completion at CQ_TAIL only while the ring has room            5.2        ``soak``                                yes
+Completions written in ring order                             1, 5.2     ``cpl_order``                           traced
+Completion written after its chunk's result writes            1          ``cpl_order``                           traced
 Phase 1 after CQ_SIZE, toggled at each wrap                   5.2        ``soak``                                yes
 Completion fields, zero reserved bytes                        5.2        every test (scoreboard)                 yes
 Contents of SLOT, PARAM, DESC and BUS completions             5.2        ``reject``, ``err_timing``              yes
@@ -1246,7 +1280,8 @@ Dispatch checks in order, the first failure decides           6.1        ``rejec
 Failing chunk waits for its turn in ring order                6.1        ``reject``                              yes
 Failing chunk takes no reference, reads no samples            6.1        ``halt_busy``, ``err_matrix``,          added
                                                                          ``sq_rewind``
-Snapshot at dispatch, changes reach later chunks              6.1, 11    ``random``, ``soak``                    yes
+Snapshot at dispatch, changes reach later chunks              6.1, 11    ``soak``, ``stale_fetch``               yes
+COMMIT beside a dispatch, the earlier values taken            6.1, 11    ``commit_race``                         traced
 Descriptor read error gives DESC at that position             6.2        ``err_timing``, ``err_matrix``          yes
 SLVERR and DECERR on every chunk transfer give BUS            6.2        ``bus_error``, ``err_timing``,          added
                                                                          ``err_matrix``
@@ -1298,12 +1333,15 @@ Of the 94 rules of the audit, 66 were checked at the top level before it, 24 wer
 unit testbench, because they could not be observed at the ports with a determinate outcome. The read priority and
 the order of a completion write ahead of result writes are choices between requests that wait inside cgn_dma, and
 the AXI master commits to an address in the cycle its valid rises, so a test sees such a choice only if both
-requests wait at that cycle. ``read_order`` has since made the read priority observable (section 5.3), so 3 rules
-remain with a unit testbench. The scratchpad arbitration bounds and the depthwise engine timing lie inside cgn_spad
-and cgn_vpu, and the completion order is discussed in section 5.3.
+requests wait at that cycle. ``read_order`` and ``cpl_first`` have since made the read priority and the completion
+order observable (section 5.3), so 2 rules remain with a unit testbench, the scratchpad arbitration bounds and the
+depthwise engine timing, which lie inside cgn_spad and cgn_vpu.
 
 The requirement trace of section 5.3 added 20 rules and checked a 21st, the read priority, which had been left to a
-unit testbench. These 21 rules are marked traced, each checked by a test written for it.
+unit testbench. A later pass over the ordering rules added two rules, the ring order of completion writes and their
+place after the chunk's result writes, and checked two more. The completion write ahead of result writes had been
+left to ``dma``, and the snapshot of a dispatch beside a COMMIT was claimed for ``random``, which writes COMMIT only
+while no chunk is in flight. These 25 rules are marked traced, each checked by a test written for it.
 
 5.2 Decoder Lanes Specification
 -------------------------------
@@ -1381,6 +1419,16 @@ layer count. ``mtab`` only.
 A raw area owned from dispatch until normalization.           8.1        ``raw_areas``
 ``stale_fetch`` relied on it, and no test counted the chunks
 between dispatch and normalization.
+Completions written in ring order. The host reads entries     1, 5.2     ``cpl_order``
+in ring order, so an entry written early was never seen.
+Completion after the responses of its chunk's result writes.  1          ``cpl_order``
+The DRAM model stores data at the W beat, so an early
+completion read the right results.
+Completion write ahead of result writes. ``meet`` never had   2, 11      ``cpl_first``
+a result write waiting beside a due completion.
+COMMIT in the cycle of a dispatch. ``random`` writes COMMIT   6.1, 11    ``commit_race``
+only between drained batches, and ``cp_reg_commit`` covers
+any COMMIT.
 ============================================================  =========  ======================================
 
 The rules that are still checked in part or not at all are given in the following table.
@@ -1388,7 +1436,6 @@ The rules that are still checked in part or not at all are given in the followin
 ============================================================  =========  ======================================
 Rule                                                          Section    Coverage
 ============================================================  =========  ======================================
-Completion writes ahead of result writes                      2          ``dma`` only, see below.
 Result writes of lane 0 on ID 8 and of lane 1 on ID 9         2          Partial. ``array_counters`` checks one
                                                                          ID per chunk and both IDs in use, but
                                                                          the lane is not visible at the ports.
@@ -1409,16 +1456,25 @@ VERIFY, and the sample reads of a chunk that has more to read. Weight and parame
 sequencer, which the ports do not show, so no test can tell that they wait. Their place above the samples stays with
 ``dma``.
 
-The completion order cannot be observed in the same way. A completion becomes due only after the write responses of
-its chunk's result writes, and a lane raises its next result write only after a section is complete. A completion
-and a result write therefore meet only if both become due while a third write holds AW, and the Interface
-Specification does not say when a lane raises a section relative to the response of the one before. ``meet`` checks
-that no result address is raised while a completion has been due for 2,000 cycles, but in its runs no result write
-was waiting beside a due completion, so the check has not been exercised. A sentence in section 2 of the Interface
-Specification such as "A result write address is never presented while a completion write has been due for 16
-cycles or more, where a completion is due once every result write of its chunk and the completion before it have
-their responses and the ring has room" would make the rule a property of the ports, which ``meet`` could check in
-every cycle without a race.
+The completion order becomes visible when AW is held by a result write at the moment a completion falls due. A first
+attempt at ``cpl_first`` held every result response, and the first chunk then wrote only 2 or 3 of its 5 to 8 result
+beats, so a lane raises its next section only after the response of the one before. The DRAM model therefore counts the
+beats written into the first chunk's result area, closes AW once the last of them is taken and holds only the response
+of that burst. A result address of a later chunk then waits at AW, and the other lane's results wait behind it.
+Once the held response returns, the completion is due, and the next address after the waiting one must be the
+completion. In every trial of seeds 1 to 3 it was, and a result address of the other lane was raised in the cycle after
+the completion was taken, so both waited together.
+
+``commit_race`` places the dispatch at offsets from -8 to +16 cycles of the cycle in which the register port took the
+COMMIT, measured at the slot reference. On seeds 1 to 3 every dispatch at offset 0 or earlier took the earlier values,
+and every dispatch at offset 1 or later took the committed ones, both fields from the same side. A dispatch in the cycle
+of the COMMIT therefore uses the values before it, as section 11 requires. This matches a COMMIT that becomes active at
+the end of the cycle in which the port takes it. The dispatch cycle is taken from the slot reference inside the block,
+because the ports do not show it.
+
+The NumPy checks of section 2.4 were run on the seed-1 dumps of ``cpl_order``, ``cpl_first`` and ``commit_race``
+alone. All 362 convolution checks passed, and the float64 search gave the same bases for all 50 chunks that reached
+a lane.
 
 For DW_WAIT the Interface Specification gives only the name of the event, "cycles in which a pointwise pass waits for
 depthwise output". This defines the count as zero without DWPW layers, and as cycles in which a chunk is in the
@@ -1486,6 +1542,14 @@ Test                Result  Finding
                             descriptors (6). Samples and descriptors waited together at 12, which went to
                             parameters (8) and samples (4). Model load was never taken while another client
                             waited.
+``cpl_order``       pass    157, 153 and 156 checks on seeds 1 to 3, because the statuses of the last round are
+                            drawn at random. Every completion went to the next index after the response of the
+                            one before and of its chunk's last result write. 8, 4 and 7 chunks finished ahead of
+                            a chunk before them.
+``cpl_first``       pass    85 checks. In all 4 trials of each seed the completion was the next address, and a
+                            result address was raised in the cycle after it was taken.
+``commit_race``     pass    186 checks, 17 trials with the boundary between offsets 0 and 1. In 14 to 16 trials
+                            the two widths give different bases, so a mixed snapshot would have failed.
 ==================  ======  ====================================================================================
 
 The NumPy checks of section 2.4 were run on the seed-1 dumps of the five new tests alone, with ``check_conv.py`` and

@@ -56,6 +56,7 @@ class cgn_tb_dram;
     int unsigned     beat;
     logic [1:0]      resp;
     logic [7:0]      status;
+    bit              hold_b;
   } wr_burst_t;
 
   typedef struct {
@@ -162,6 +163,14 @@ class cgn_tb_dram;
   int unsigned     aw_gap;
   longint unsigned aw_open_at;
 
+  // Area watch for directed tests: once area_beats beats of write bursts into the area have been
+  // taken, AW closes and the response of the burst that reached the count is held until
+  // release_held is called.
+  bit              area_close;
+  longint unsigned area_lo;
+  longint unsigned area_hi;
+  int unsigned     area_beats;
+
   // Slot commands seen on the register port, for the reads of an aborted LOAD or VERIFY
   typedef struct {
     logic [31:0]     addr;
@@ -247,6 +256,12 @@ class cgn_tb_dram;
     end
     protocol_error($sformatf("%s ID %0d burst at %h, %0d beats, outside every window of its ID",
                              channel, ax.id, first, ax.len + 1));
+  endfunction
+
+  function void release_held(longint unsigned now);
+    foreach (b_q[id]) begin
+      foreach (b_q[id][i]) if (b_q[id][i].ready_at == '1) b_q[id][i].ready_at = now;
+    end
   endfunction
 
   function void clear_errors();
@@ -388,6 +403,17 @@ class cgn_tb_dram;
       end
     end
     if (aw_gap > 0) aw_open_at = now + 64'(aw_gap);
+    burst.hold_b = 0;
+    if (area_close && longint'(aw.addr) >= area_lo && longint'(aw.addr) < area_hi) begin
+      if (32'(aw.len) + 1 >= area_beats) begin
+        burst.hold_b = 1;
+        aw_hold      = 1;
+        area_close   = 0;
+        area_beats   = 0;
+      end else begin
+        area_beats -= 32'(aw.len) + 1;
+      end
+    end
     wr_outstanding++;
     if (wr_outstanding > wr_peak) wr_peak = wr_outstanding;
     if (wr_outstanding > MaxWrites) begin
@@ -427,7 +453,7 @@ class cgn_tb_dram;
     end
     if (aw_q[0].beat == aw_q[0].len) begin
       entry.resp     = aw_q[0].resp;
-      entry.ready_at = now + 64'(latency());
+      entry.ready_at = aw_q[0].hold_b ? '1 : now + 64'(latency());
       entry.addr     = aw_q[0].addr;
       entry.status   = aw_q[0].status;
       entry.order    = accepted++;

@@ -315,6 +315,9 @@ class cgn_tb_env;
       "raw_areas":   test_raw_areas();
       "dw_wait":     test_dw_wait();
       "read_order":  test_read_order();
+      "cpl_order":   test_cpl_order();
+      "cpl_first":   test_cpl_first();
+      "commit_race": test_commit_race();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -335,5 +338,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_sathead.svh"
   `include "cgn_tb_tests_spec.svh"
   `include "cgn_tb_tests_rules.svh"
+  `include "cgn_tb_tests_order.svh"
 
 endclass
