@@ -158,3 +158,23 @@ of the Q5.10 range. The case is given in the following table.
      - Medium
      - The frame is normalized against its largest logit. The offsets d[c] = sat13(w[c] - m) keep log zero, the fold over them lies between 0 and ln 5, and five log-zero logits are read as five equal logits. The maximum and the offsets take pipeline stages of their own, so the lane still takes one frame per cycle.
      - ``beam`` unit test (frames with two or more logits near +32,767), model self-test, ``sat_head`` top-level test
+
+6 Review of the Sequencer Ordering
+==================================
+
+The sequencer was read against the ordering rules of the Architecture Specification (section 4.3) for layers whose
+input is not the previous layer's output in place. The case is given in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - A DWPW layer whose input overlaps the previous layer's output at another base waited only for the posts of the blocks up to its own, as if it read that output in place. With a 600-sample chunk, a convolution writing at 0 and a DWPW layer reading at 300 x A, the first depthwise command read rows of the second block before they landed. VERIFY accepts such a program.
+     - High
+     - A layer follows the previous layer block by block only when its input base equals the previous output base. Any other DWPW layer holds its depthwise need at the whole previous layer, as a convolution already did.
+     - ``seq`` unit test (depthwise reads checked against the rows the previous layer still has to post, directed offset program at both configurations)

@@ -591,7 +591,7 @@ module cgn_seq
   // Status
   // ---------------------------------------------------------------------------
   assign perf_class_o = mxu_idle_i ? '0 : perf_class_q;
-  assign dw_pending = !dw_reached(dws_done_q, gen_win.dw_need);
+  assign dw_pending = !dw_reached(dws_landed_q, gen_win.dw_need);
   assign perf_dw_wait_o = gen_win_valid && gen_win.dw_gate && dw_pending;
   assign idle_o = !setup_busy && !first_busy_q && (tail_state_q == TailIdle);
 

@@ -56,7 +56,7 @@ module cgn_seq_dwgen
 
   // The input block of the previous layer moves on with every block unless
   // the halo already reaches its last block.
-  assign in_step      = !lay_q.in_fixed && (lay_q.halo != HaloAll) && (in_blk_q != lay_q.blk_last);
+  assign in_step      = !lay_q.in_held && (lay_q.halo != HaloAll) && (in_blk_q != lay_q.blk_last);
   assign in_base_next = in_step ? in_base_q + PostIdxWidth'(lay_q.cg_last) + 1'b1 : in_base_q;
 
   // ---------------------------------------------------------------------------
@@ -101,7 +101,9 @@ module cgn_seq_dwgen
   // ---------------------------------------------------------------------------
   // Group g of block b reads output group g of the previous layer up to the
   // block that holds its halo, and writes half b & 1, whose last readers are
-  // the pointwise passes of block b - 2 or of the previous layer.
+  // the pointwise passes of block b - 2 or of the previous layer. A layer that
+  // does not read the previous output in place holds its need at the whole
+  // previous layer.
   always_ff @(posedge clk_i) begin
     if (load) begin
       in_blk_q  <= lay_i.in_blk;
@@ -110,7 +112,7 @@ module cgn_seq_dwgen
       half_q    <= lay_i.half_need_even;
     end else if (advance) begin
       if (!last_cg) begin
-        in_cur_q <= lay_q.in_fixed ? in_cur_q : in_cur_q + 1'b1;
+        in_cur_q <= lay_q.in_held ? in_cur_q : in_cur_q + 1'b1;
       end else begin
         in_blk_q  <= in_step ? in_blk_q + 1'b1 : in_blk_q;
         in_base_q <= in_base_next;

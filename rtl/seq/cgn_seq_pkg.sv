@@ -104,6 +104,7 @@ package cgn_seq_pkg;
     logic [7:0]               dw_pad;
     cgn_halo_e                halo;
     logic                     in_fixed;
+    logic                     in_held;
     logic [StepWidth-1:0]     in_blk;
     logic [PostIdxWidth-1:0]  post_base;
     logic [PostIdxWidth-1:0]  first_need;

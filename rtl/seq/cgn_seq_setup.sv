@@ -151,6 +151,7 @@ module cgn_seq_setup
   logic         [    StepWidth-1:0] reach_blocks_q;
   logic         [ PostIdxWidth-1:0] first_need_q;
   logic                             chained;
+  logic                             in_place;
 
   // Depthwise halves against the previous layer's readers
   logic                             alias_all_q;
@@ -199,9 +200,11 @@ module cgn_seq_setup
         && (b_base < a_base + a_size);
   endfunction
 
-  // A convolution may start on part of the previous layer's output only when
-  // it reads that output in place
-  assign chained = (layer_q != '0) && !dwpw_q && (rec_q.in_base == prev_out_base_q);
+  // A layer may start on part of the previous layer's output only when it
+  // reads that output in place. Any other input waits for the whole layer,
+  // because its rows need not follow the previous layer's blocks.
+  assign in_place = (layer_q != '0) && (rec_q.in_base == prev_out_base_q);
+  assign chained  = in_place && !dwpw_q;
 
   // Regions for the alias checks
   assign even_base = RegionWidth'(rec_q.dw_base);
@@ -512,7 +515,7 @@ module cgn_seq_setup
         odd_off_q  <= PostIdxWidth'(ProdWidth'(last_odd_q + 1'b1) * ProdWidth'(n_cg_q));
       end
       SuMulSixth: begin
-        in_need_q  <= (layer_q == '0) ? post_cum_q : prev_post_base_q + in_off_q + 1'b1;
+        in_need_q  <= in_place ? prev_post_base_q + in_off_q + 1'b1 : post_cum_q;
         end_even_q <= prev_post_base_q + even_off_q;
         end_odd_q  <= prev_post_base_q + odd_off_q;
       end
@@ -624,6 +627,7 @@ module cgn_seq_setup
     lay_o.dw_pad         = rec_q.dw_pad;
     lay_o.halo           = halo_mode_q;
     lay_o.in_fixed       = (layer_q == '0);
+    lay_o.in_held        = !in_place;
     lay_o.in_blk         = in_blk_q;
     lay_o.post_base      = post_cum_q;
     lay_o.first_need     = first_need_q;
