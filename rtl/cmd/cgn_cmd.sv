@@ -64,7 +64,7 @@ module cgn_cmd
   input  logic                              raw_free_valid_i,
   input  logic           [RawAreaWidth-1:0] raw_free_area_i,
   input  logic                              lane_req_valid_i,
-  // The grant does not depend on which chunk asks, only an assertion reads it
+  // The grant does not depend on which chunk asks, so the context is unused
   /* verilator lint_off UNUSEDSIGNAL */
   input  ctx_id_t                           lane_req_ctx_i,
   /* verilator lint_on UNUSEDSIGNAL */
