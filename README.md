@@ -103,7 +103,7 @@ are given in the following table.
 | Cycles per 1,024-frame chunk of the reference network, four chunks back to back at 200-cycle DRAM latency, first array pass to last over four | 216,766 (211.7 per output frame) | <= 236,300 | `make test` (`perf`, default build) |
 | Interval between completions in that run | 216,762 | <= 236,300 | `make test` (`perf`) |
 | Array busy on strided and pointwise layers in that run | 97.61 % (strided 100.00 %, pointwise 96.57 %) | >= 80 % | `make top-run-default_perf` (`perf`) |
-| Pointwise passes waiting for depthwise output in that run (DW_WAIT) | 116,691 cycles | reported | `make test` (`perf`) |
+| Pointwise passes waiting for landed depthwise output in that run (DW_WAIT) | 119,208 cycles | reported | `make test` (`perf`) |
 | Depthwise engine, kernel 15, 512 steps of one group | 1,965 cycles alone and beside busy post-processing (3.744 per step) | 4 commands of 256 channels back to back <= 7,821 | `make test` (`dw`, `vpu` unit tests) |
 | Longest scratchpad wait with every stream on one bank | 9 cycles (window reader 5) | 12 (window reader 5) | `make test` (`spad` unit test) |
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
@@ -215,7 +215,7 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   detailed route peaked at 22.1 GB of the machine's 23 GB.
 - cgn_vpu is above cgn_mxu at the place-and-route size, with 203,632 cells in its lanes alone (`make synth-cgn_vpu`),
   because the depthwise engine keeps its own requantizers for throughput.
-- DW_WAIT counts 116,691 cycles in `perf` (`make test`) against near zero, partly while the array is busy elsewhere, and
+- DW_WAIT counts 119,208 cycles in `perf` (`make test`) against near zero, partly while the array is busy elsewhere, and
   about 1,100 array cycles idle at each DWPW boundary, because a channel group waits for the previous layer's last post.
 - A convolution that reads the previous layer's output waits for the whole previous layer after its first time block.
 - The sequencer does not order a layer's writes after its own reads, so VERIFY refuses such overlaps (Architecture,
