@@ -193,9 +193,9 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 
 | Run | Result | Target | RTL | Make target |
 |-----|--------|--------|-----|-------------|
-| Flow synthesis of cgn_top_pnr, one module per unit and repeated block | 1,123,637 cells in 84 modules | none | a2a429a | `make gate-netlist` |
-| `smoke` on that netlist in Verilator | 35 passed, 0 failed | passes | a2a429a | `make gate-smoke` |
-| Reset of that netlist from X in Icarus Verilog, control outputs checked in reset and 64 cycles after | 845 checks, 0 unknown | 0 unknown | a2a429a | `make gate-xcheck` |
+| Flow synthesis of cgn_top_pnr, one module per unit and repeated block | 1,128,627 cells in 84 modules | none | f76566e | `make gate-netlist` |
+| `smoke` on that netlist in Verilator | 35 passed, 0 failed | passes | f76566e | `make gate-smoke` |
+| Reset of that netlist from X in Icarus Verilog, control outputs checked in reset and 64 cycles after | 845 checks, 0 unknown | 0 unknown | f76566e | `make gate-xcheck` |
 
 ## 5 Known issues
 
@@ -236,7 +236,6 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   0.15 nats (`array_counters`), 0.30 nats (`raw_areas`, the same chunk and margin as before the change, so the
   saturating normalizer was not its cause) and 1.19 nats (`raw_areas`, kind 0 on saturating samples).
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
-  The gate-level targets have not been run on the present RTL.
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
 - No analysis shows that the weight tile fetches of a verified program stay within its weight image beyond the bounds

@@ -198,13 +198,13 @@ The gate-level runs take the netlist of cgn_top_pnr at the place-and-route confi
 
 Verilator uses the flip-flops of dv/gate/cgn_gate_flops.v, because it does not evaluate the UDP tables of the PDK sequential models. Each simulator build and run is capped at `GATE_MEM_LIMIT` of address space (7,000,000 KB by default) and each step at `GATE_TIMEOUT` (5,400 s by default). A target fails on a missing tool, netlist, cell model, Liberty or testbench file, on a crash or time-out, and when the testbench reports a failure or no pass.
 
-The latest runs, on the RTL of a2a429a with NUM_CORES=2, JOBS=1 and the 7 GB cap beside two detailed routes, gave the figures in the table below. The RTL of cgn_regs, cgn_cmd, cgn_mtab and cgn_seq has changed since, so these runs do not cover the present netlist.
+The latest runs, on the RTL of f76566e with NUM_CORES=1, JOBS=1 and the 7 GB cap beside a detailed route, gave the figures in the table below. Later commits change no synthesized RTL.
 
 | Target | Result | Time | Peak memory | RTL |
 |---|---|---:|---:|---|
-| `make gate-netlist` | 1,123,637 cells in 84 modules, 156 MB netlist | 1,103 s | 3.02 GB | a2a429a |
-| `make gate-smoke` | 169 cells with 0 mismatches, 13 unit libraries in 3,606 s added up, `smoke` 35 passed, 0 failed | 4,235 s | 3.27 GB | a2a429a |
-| `make gate-xcheck` | 379 MB vvp image, 845 checks, 0 unknown, PASS | 560 s | 5.24 GB | a2a429a |
+| `make gate-netlist` | 1,128,627 cells in 84 modules | 666 s | 3.06 GB | f76566e |
+| `make gate-smoke` | 169 cells with 0 mismatches, `smoke` 35 passed, 0 failed | 1,873 s | 3.26 GB | f76566e |
+| `make gate-xcheck` | 845 checks, 0 unknown, PASS | 280 s | 5.27 GB | f76566e |
 
 ## 6 Limits
 
