@@ -108,13 +108,13 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_beam_search (block) | 34,848 at floorplan | | 0 | | | | | | Placement | not recorded | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
 | cgn_beam_queue (block) | 30,956 instances | 4,009.8 | 0 | +24.5 | +29.9 | | | | Global route; detailed route not finished | a2a429a, present | `make pnr UNIT=cgn_beam_queue NUM_CORES=2` |
 | cgn_beam, rest | 19,684 | | 34 | | | | | | Floorplan | 67be77b, present | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
-| cgn_sig_hist (block) | 30,414 at floorplan | 3,842.1 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig_hist PNR_STAGE=floorplan NUM_CORES=1` |
-| cgn_sig, rest | 16,056 at floorplan | 2,260.3 (standard cells) | 1 | | | | | | Floorplan on the block's floorplan abstract | 0426c58, present | `make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk UNIT=cgn_sig WORK_HOME=$PWD/build/pnr/cgn_sig CGN_BLOCKS=cgn_sig_hist CGN_BLOCK_DIR=$PWD/build/pnr/cgn_sig_blocks NUM_CORES=1 floorplan` |
+| cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` (block stage) |
+| cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_sig, whole | 51,328 at floorplan | 6,390.8 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig PNR_BLOCKS_cgn_sig= PNR_STAGE=floorplan NUM_CORES=1` |
 
 Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics.
 
-The cgn_sig rows were measured on 0426c58, whose cgn_sig RTL equals that of 7bf8840. The rest was floorplanned by the flow directly, because `make pnr` takes a block abstract from placement at the earliest. Its block abstract was written from 2_floorplan (`do-generate_abstract` with `ABSTRACT_SOURCE=2_floorplan` and `CGN_BLOCK_OF=cgn_sig`) and copied into build/pnr/cgn_sig_blocks. An earlier run on unrecorded RTL had taken the block to placement with the same floorplan count. Every synthesis and floorplan of cgn_sig took less than 3 minutes and 0.6 GB on one core.
+cgn_sig passes in parts. `make pnr UNIT=cgn_sig NUM_CORES=5` on f9d1cdd, whose cgn_sig RTL equals that of 7bf8840, routed cgn_sig_hist to finish, wrote its abstract from 6_final and then routed the rest around it, in 62 minutes with a peak of 11.6 GB, beside one other detailed route of about 10 GB. The block macro of the rest covers 10,001.6 um2. The rest's registers are clocked 284 to 316 ps after the source at WC and the block clock pin at 138 ps, ahead of the block's own insertion delay of 191 to 205 ps. The whole row was floorplanned by `make pnr` with `PNR_BLOCKS_cgn_sig` empty on 0426c58 and was not routed. Every synthesis and floorplan of cgn_sig took less than 3 minutes and 0.6 GB on one core.
 
 cgn_sig was synthesized in three ways, with the results given in the table below. The floorplan adds one tie cell for each asynchronous set pin (3,679 whole).
 
@@ -139,7 +139,7 @@ Nothing is optimized across the block boundary. The inputs of cgn_sig_hist carry
 | Other types | 24,670 | 24,960 | -290 |
 | Total | 47,645 | 42,788 | +4,857 |
 
-No route of cgn_sig has been started. The estimates in the table below scale the floorplan counts by the whole routes so far, about 30,000 cells an hour and 0.3 GB for every 1,000 cells (18 GB at 60,000). They are lower bounds, because placement and clock tree synthesis add buffers, and cgn_trace peaked at 1.4 times that memory.
+Before the route above, the two layouts were estimated as in the table below, from the floorplan counts at about 30,000 cells an hour and 0.3 GB for every 1,000 cells (18 GB at 60,000). The route of the parts took 62 minutes against the 93 estimated, and 11.6 GB against 9.1, because the rate of this machine was better than the published one and clock tree synthesis added 3,637 cells to the block.
 
 | Layout | Cells at floorplan | Route time | Peak memory |
 |---|---:|---:|---:|
@@ -148,7 +148,7 @@ No route of cgn_sig has been started. The estimates in the table below scale the
 | cgn_sig_hist (block) | 30,414 | 61 min | 9.1 GB |
 | cgn_sig, rest | 16,056 | 32 min | 4.8 GB |
 
-cgn_sig stays in parts. The block and the rest routed one after the other take 93 minutes, as long as a whole route with cgn_sig_hist kept as a module, but peak at 9.1 GB, which fits beside the gate-level runs with more than 6 GB left free. A whole route needs 14 to 15 GB and so the machine to itself, and at the memory rate of cgn_trace it would need about 22 GB. The parts cost a second run, the block abstract and the open points of the parts method in section 6. A whole layout of cgn_sig should keep cgn_sig_hist as a module in synthesis, which saves 4,681 cells, about 10 minutes and 1.4 GB.
+cgn_sig is laid out in parts. A whole route would need 14 to 15 GB by the estimate and about 22 GB at the memory rate of cgn_trace, so the machine to itself, while the parts peak at the size of the block. The parts cost a second run, the block abstract and the open points of the parts method in section 6. A whole layout of cgn_sig should keep cgn_sig_hist as a module in synthesis, which saves 4,681 cells, about 10 minutes and 1.4 GB.
 
 The rest of cgn_vpu reads its 32 lanes from the abstracts of their placement. `make pnr UNIT=cgn_vpu PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` on 0426c58 reproduced 44,869 cells at synthesis and 50,877 at floorplan, and the run was then taken on to placement with the blocks kept. The two runs took 8 minutes, the lanes to placement included, and 11 minutes on one core and peaked at 0.7 and 2.2 GB, the latter in global placement (296 s). Placement results are given in the table below, with parasitics estimated from placement and ideal clocks.
 
@@ -210,7 +210,7 @@ The latest runs, on the RTL of f76566e with NUM_CORES=1, JOBS=1 and the 7 GB cap
 
 Release 1.0 is not declared, because not every unit has passed `make pnr`. The open points are listed below.
 
-- cgn_top has not been laid out as a whole, and no unit in parts has passed.
+- cgn_top has not been laid out as a whole, and cgn_sig is the only unit in parts that has passed.
 - cgn_cmd and cgn_seq passed on older RTL and must be routed again.
 - The rest of cgn_mxu passes clock tree synthesis only with 9,561 hold buffers for 4,110 registers, set by the skew of the register trunk against the array's skew chains.
 - In the rest of cgn_mxu the three upper accumulator groups share one long-wire clock buffer, with no leaf buffer at their clock pins, and are clocked last.
@@ -222,7 +222,7 @@ Release 1.0 is not declared, because not every unit has passed `make pnr`. The o
 - `check_power_grid` fails on the floorplan of cgn_beam on unplaced tie cells.
 - The rest of cgn_vpu has 7,952 data endpoints below the 30 ps hold margin at BC after placement. 1,315 are zero-logic writes into register files, whose models ask 50 ps of hold, and 5,389 are load-enable loops of a flop onto itself. Its clock tree synthesis and hold repair have not been run.
 - The rest of cgn_vpu is 58,241 cells at placement, above the 51,529 of cgn_trace, the largest design routed here. 5,376 of its flops stage parameter records and weights that register files already hold at this configuration.
-- cgn_sig has reached floorplan only, in parts and whole, and is kept in parts because a whole route is estimated at 14 GB or more against 9.1 GB for its block (section 4).
+- The rest of cgn_sig ends detailed routing at +19 ps of BC hold, inside the 30 ps margin, because nothing repairs hold after routing.
 - cgn_vpu is above cgn_mxu, with 203,632 cells in its lanes alone, because the depthwise engine keeps its own requantizers for throughput.
 - Nothing repairs hold after detailed routing, and routed BC hold ends as low as +17 ps (cgn_trace), inside the 30 ps margin.
 - The reference pin is the first flop by name and can be clocked early (767 ps against a median of 810 ps at BC in the rest of cgn_mxu).
