@@ -155,19 +155,24 @@ endif
 # of clock wire, and split the registers evenly between branches, which sent
 # neighbouring registers to branches up to 290 um apart. One static level at
 # the root raised the worst hold slack before repair from -210 to -136 ps.
+# Register clusters of 16 within 30 um cut the hold buffers from 9,759 to
+# 9,474 against clusters of 30 within 100 um.
 ifeq ($(UNIT),cgn_mxu)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
                   -clustering_unbalance_ratio 1.0 \
-                  -sink_clustering_size 30 -sink_clustering_max_diameter 100 \
+                  -sink_clustering_size 16 -sink_clustering_max_diameter 30 \
                   -macro_clustering_size 2 -macro_clustering_max_diameter 20 \
                   -num_static_layers 1
 
 # The skew chains of the array are shift registers with no logic between
-# stages, so a stage fails hold whenever its clock comes late against the stage
-# before. Hold repair at clock tree synthesis needs about 9,600 buffers, above
-# the stock limit of 20 percent of the instances (4,248), so the limit is
-# raised to 50 percent
+# stages. At BC a stage launches about 49 ps after its clock and the check
+# asks for 11 ps of hold time, 25 ps of uncertainty and 30 ps of margin, so
+# every stage needs about 17 ps of delay even on a leaf buffer shared with the
+# stage before. Hold repair needs about 9,500 buffers, above the stock limit
+# of 20 percent of the instances (4,248), so the limit is raised to 50 percent
+# at clock tree synthesis and at global routing.
 export PRE_CTS_TCL             = $(SYN_DIR)/cts_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL    = $(SYN_DIR)/cts_hold.tcl
 export CGN_HOLD_BUFFER_PERCENT = 50
 endif
 
