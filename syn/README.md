@@ -27,7 +27,7 @@ At full size cgn_mxu and cgn_vpu are too large to flatten in one synthesis run. 
 
 Whole routes of 20,000 to 35,000 cells took one to two hours and 9 to 12 GB on the shared machine, so the six units above about 40,000 cells are laid out in parts. In each, blocks of the unit are routed alone and the rest of the unit reads them as macros. The blocks are listed in `PNR_BLOCKS_<unit>` in syn.mk. They are cgn_mxu_row (16 instances) and cgn_mxu_acc (4) in cgn_mxu (184,988 cells whole at the place-and-route configuration), cgn_vpu_lane (16) and cgn_vpu_dw_lane (16) in cgn_vpu (above 200,000), cgn_beam_search and cgn_beam_queue in one lane of cgn_beam (130,035, laid out at `CGN_LAYOUT_BEAM`), cgn_dma_tile and cgn_dma_wr in cgn_dma (63,595), cgn_spad_win in cgn_spad (54,267, laid out at `CGN_LAYOUT_SPAD`) and cgn_sig_hist in cgn_sig (47,645). cgn_trace, at 51,529 cells with 70 macros, is the exception and was routed whole in 67 minutes on four cores.
 
-A block is an ordinary `make pnr` run under $(BUILD)/pnr/<block>/ with the constraints of section 3 and the layout configuration of its unit. Once it has reached `PNR_BLOCK_STAGE`, the flow's `generate_abstract` step writes its abstract from that stage: a LEF with the occupied layers blocked and a Liberty timing model per corner (`write_timing_model`), taken at finish from the extracted parasitics with propagated clocks. The LEF, both models and, from finish only, the GDS are copied into $(BUILD)/pnr/<unit>_blocks, which is the unit's `CGN_BLOCK_DIR`. The abstract is written again when its source stage is newer or another stage is asked for.
+A block is an ordinary `make pnr` run under $(BUILD)/pnr/<block>/ with the constraints of section 3 and the layout configuration of its unit. Once it has reached `PNR_BLOCK_STAGE`, the flow's `generate_abstract` step writes its abstract from that stage: a LEF with the occupied layers blocked and a Liberty timing model per corner (`write_timing_model`), taken at finish from the extracted parasitics with propagated clocks. The LEF, both models and, from finish only, the GDS are copied into $(BUILD)/pnr/<unit>_blocks, which is the unit's `CGN_BLOCK_DIR`. The abstract is written again when its source stage is newer or another stage is asked for. An abstract from place has no clock tree behind its clock pin, so its model carries the whole clock net of the block as pin capacitance (580 fF on cgn_mxu_row) and no insertion delay. The rest of cgn_mxu built on such abstracts failed hold repair at clock tree synthesis on -5,859 ps at the row inputs, so clock tree work on a rest takes its blocks from cts at least.
 
 The rest of the unit is synthesized with its blocks as black boxes and floorplanned with each block instance as a macro beside the RAM macros. Paths inside a block are timed in the block's run, and paths that cross a block pin are timed in the unit's run through the block's Liberty model, at both corners. The model carries the block's clock insertion delay as `min_clock_tree_path` and `max_clock_tree_path` arcs, so the constraints set no latency on block pins. Clock tree synthesis builds one tree to the macro clock pins and one to the registers, and delays the earlier root until the average macro arrival plus insertion delay meets the average register arrival. A unit in parts passes when its own run and the runs of all its blocks pass, and a release run (`PNR_BLOCK_STAGE=finish`) merges the GDS of every block, so every block must have finished first.
 
@@ -35,7 +35,7 @@ The settings of the parts method and of the other layouts that differ from the s
 
 | Setting | Value | Applies to | Reason |
 |---|---|---|---|
-| `PNR_BLOCK_STAGE` (syn.mk) | finish; also place, cts or route (3_place, 4_cts, 5_route, 6_final) | blocks of a unit | Pins are placed only during placement, so place is the earliest stage an abstract can come from, and only finish gives routed parasitics and a GDS. |
+| `PNR_BLOCK_STAGE` (syn.mk) | finish; also place, cts or route (3_place, 4_cts, 5_route, 6_final) | blocks of a unit | Pins are placed only during placement, so place is the earliest stage an abstract can come from, cts is the earliest with a clock tree behind the clock pin, and only finish gives routed parasitics and a GDS. |
 | `PNR_BLOCK_KEEP` (syn.mk) | 0; 1 takes each block as its run left it and fails if the stage is missing | blocks of a unit | The flow judges by file times and would otherwise run a block again from synthesis whenever any RTL file is newer, as in a fresh worktree. |
 | `PNR_LAYOUT_cgn_beam`, `PNR_LAYOUT_cgn_spad` (syn.mk) | `CGN_LAYOUT_BEAM`, `CGN_LAYOUT_SPAD`, passed as `CGN_LAYOUT` | cgn_beam, cgn_spad and their blocks | The beam search alone is 51,659 cells at 32 survivors, and the rest of cgn_spad is 41,156 cells at 16 banks, mostly bank write multiplexers and bank selects that halve at 8. |
 | `CGN_BLOCKS`, `CGN_BLOCK_DIR` | set by syn.mk from `PNR_BLOCKS_<unit>` | rest of a unit | They add each block's LEF, WC and BC Liberty models and GDS to the run and make the blocks `SYNTH_BLACKBOXES`. |
@@ -49,9 +49,9 @@ The settings of the parts method and of the other layouts that differ from the s
 | `MACRO_PLACEMENT_TCL` | syn/cgn_dma_macros.tcl | cgn_dma | cgn_dma_tile and cgn_dma_wr go R0 side by side 10 um above the core bottom with standard cells all round, because their pins are on all four edges, and the 21 read-buffer register files go R0 in two rows above them for the same leaf-buffer sites as cgn_trace. |
 | `MACRO_PLACEMENT_TCL` | syn/cgn_macro_columns.tcl | cgn_beam, cgn_spad, cgn_vpu | The macro placer did not finish these rests within 15 to 41 minutes on one core, so RAM tiles are stacked in back-to-back column pairs (R0 and MY) with a channel on every pin edge, and the script stops if the narrowest channel is below 12 um, since a narrower one can keep a sliver of rows without an M5 strap. |
 | `CTS_ARGS` | `-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 5` | cgn_trace, cgn_dma | Each macro gets a leaf buffer of its own, because in cgn_trace shared leaf buffers drove 25 fF clock pins over tens of microns of wire at up to 931 ps slew and clocked macros up to 450 ps after the registers. |
-| `CTS_ARGS` | `-sink_clustering_enable -repair_clock_nets -clustering_unbalance_ratio 1.0 -sink_clustering_size 30 -sink_clustering_max_diameter 100 -macro_clustering_size 2 -macro_clustering_max_diameter 20 -num_static_layers 1` | cgn_mxu | The stock tree gave 4 blocks to a leaf buffer over up to 184 um and sent neighbouring registers to branches up to 290 um apart, and one static root level raised the worst hold before repair from -210 to -136 ps. |
-| `PRE_CTS_TCL` | syn/cts_hold.tcl | cgn_mxu | It wraps the flow's `repair_timing_helper` to pass `-max_buffer_percent`, because the flow has no setting for the hold-buffer limit. |
-| `CGN_HOLD_BUFFER_PERCENT` | 50 | cgn_mxu | Hold repair of the array's skew chains, shift registers with no logic between stages, needs about 9,600 buffers against the stock limit of 20 percent of the instances (4,248). |
+| `CTS_ARGS` | `-sink_clustering_enable -repair_clock_nets -clustering_unbalance_ratio 1.0 -sink_clustering_size 16 -sink_clustering_max_diameter 30 -macro_clustering_size 2 -macro_clustering_max_diameter 20 -num_static_layers 1` | cgn_mxu | The stock tree gave 4 blocks to a leaf buffer over up to 184 um and sent neighbouring registers to branches up to 290 um apart, and one static root level raised the worst hold before repair from -210 to -136 ps. Register clusters of 16 within 30 um need 9,474 hold buffers against 9,759 for clusters of 30 within 100 um (section 4). |
+| `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | syn/cts_hold.tcl | cgn_mxu | It wraps the flow's `repair_timing_helper` to pass `-max_buffer_percent`, because the flow has no setting for the hold-buffer limit. |
+| `CGN_HOLD_BUFFER_PERCENT` | 50 | cgn_mxu | Hold repair of the array's skew chains, shift registers with no logic between stages, needs about 9,500 buffers against the stock limit of 20 percent of the instances (4,248). |
 
 The three placement scripts place fixed macros, which the macro placer skips without making halos, so each script makes its own 2 um soft blockages.
 
@@ -96,7 +96,7 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_seq | 34,768 | 4,596.0 | 0 | +530 | +67 | +936 | +22 | 0 | Passed on older RTL | 4b48d96, older | `make pnr UNIT=cgn_seq` |
 | cgn_mxu_row (block) | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu_acc (block) | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
-| cgn_mxu, rest | 16,688 | 2,478.2 (standard cells) | 20 | +468 | +30 | +717 | +27 | | Clock tree synthesis; global route stopped | cgn_mxu as 15c25e1, present | `make pnr UNIT=cgn_mxu PNR_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` |
+| cgn_mxu, rest | 16,800 | 2,558.3 (standard cells) | 20 | +106 | +29 | +694 | +30 | | Clock tree synthesis; global route in overflow | 0426c58, present | `make pnr UNIT=cgn_mxu PNR_STAGE=grt PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` |
 | cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | Passed | a2a429a, present | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
 | cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | Passed | a2a429a, present | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
 | cgn_dma, rest | 41,635 | 5,099.0 (standard cells) | 23 | +643 | +77 | +775 | +28 | | Global route; figures at clock tree synthesis | not recorded | `make pnr UNIT=cgn_dma PNR_STAGE=cts NUM_CORES=2` |
@@ -111,7 +111,24 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_sig_hist (block) | 30,414 at floorplan | | 0 | | | | | | Placement | not recorded | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
 | cgn_sig, rest | 16,056 | | 1 | | | | | | Floorplan | not recorded | `make pnr UNIT=cgn_sig PNR_STAGE=floorplan PNR_BLOCK_STAGE=place` |
 
-Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics.
+Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics. The rest of cgn_mxu on 0426c58 was laid out with its blocks at cts (13,057 cells in cgn_mxu_row and 4,847 in cgn_mxu_acc at that stage), and its figures are those of its clock tree stage, after 9,474 hold buffers, with the registers clocked at 746 to 1,102 ps at BC and 1,071 to 1,466 ps at WC and the block pins at 558 to 888 ps and 760 to 1,122 ps. Its setup slack at WC is set by the input vec_valid_i, and +596 ps from register to register.
+
+The clock tree of the rest of cgn_mxu was tried with the settings in the table below on the RTL of 0426c58, all from one placement of `make pnr UNIT=cgn_mxu PNR_STAGE=cts PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` with the blocks at cts. Each trial runs the clock tree step again with the hold repair of the flow. Hold endpoints and the worst hold slack are taken at BC before repair, and the clock ranges are the "Clock, registers" and "Clock, macros" fields at BC.
+
+| Clock tree settings | Hold buffers | Hold endpoints | Worst hold (ps) | Clock, registers (ps) | Clock, macros (ps) |
+|---|---:|---:|---:|---|---|
+| Register clusters of 30 within 100 um (previous) | 9,759 | 3,681 | -215.5 | 716 to 1,115 | 558 to 888 |
+| Previous, with `-sink_clustering_levels 2` | 9,759 | 3,681 | -215.5 | 716 to 1,115 | 558 to 888 |
+| Previous, with `-distance_between_buffers 40 -branching_point_buffers_distance 20` | 9,741 | 3,470 | -121.3 | 867 to 1,110 | 620 to 949 |
+| Previous, with `set_max_fanout 4` during the step | 9,996 | 3,535 | -122.1 | 835 to 1,127 | 655 to 893 |
+| Previous, with `set_max_fanout 6` during the step | 12,350 | 3,567 | -258.4 | 811 to 1,165 | 633 to 873 |
+| Register clusters of 16 within 30 um (kept) | 9,474 | 3,648 | -203.2 | 746 to 1,102 | 558 to 888 |
+| Kept, with `-distance_between_buffers 40 -branching_point_buffers_distance 20` | 9,801 | 3,690 | -152.1 | 854 to 1,164 | 620 to 949 |
+| Kept, with `-macro_clustering_max_diameter 5` | 9,474 | 3,648 | -203.2 | 746 to 1,102 | 558 to 888 |
+| Register clusters of 12 within 20 um | 4,116, hold left at -185 ps | 3,812 | -417.7 | 740 to 1,327 | 602 to 931 |
+| Previous settings, blocks at place | 10,652, stopped at the limit | 6,796 | -5,859 | | |
+
+About 95 percent of the hold endpoints lie on the skew chains of the array and the step-tag chain, and most of their shortfall is not skew. A deskew stage whose launch and capture clocks part only at the last leaf buffers launches 49 ps after its clock (DFFHQx4) and must cover 11.6 ps of hold time, 25 ps of uncertainty and the 30 ps margin, so it lacks about 17 ps at zero skew. The repair adds about 9.4 ps per buffer (89,216 ps of shortfall before repair for 9,474 buffers), so the chains need about two buffers a stage, some 6,000 in all, whatever the tree. The remainder comes from skew between leaf buffers on one branch of the last H-tree level, which drives up to 9 leaf buffers over unbuffered wire (65 ps between two neighbouring leaf buffers in that example). Buffering those wires narrowed the register range from 399 to 243 ps but left the shortfall within 2 percent.
 
 ## 5 Gate-level runs
 
@@ -140,9 +157,10 @@ Release 1.0 is not declared, because not every unit has passed `make pnr`. The o
 
 - cgn_top has not been laid out as a whole, and no unit in parts has passed.
 - cgn_cmd and cgn_seq passed on older RTL and must be routed again.
-- The rest of cgn_mxu passes clock tree synthesis only with 9,561 hold buffers for 4,110 registers, set by the skew of the register trunk against the array's skew chains.
-- In the rest of cgn_mxu the three upper accumulator groups share one long-wire clock buffer, with no leaf buffer at their clock pins, and are clocked last.
-- Global routing of the rest of cgn_mxu was stopped in its ninth overflow iteration on M2 to M7 and has not been run to the end.
+- The rest of cgn_mxu passes clock tree synthesis only with 9,474 hold buffers for 4,110 registers. About 6,000 of them are set by the hold budget of a skew-chain stage (25 ps uncertainty and 30 ps margin against 49 ps from clock to output at BC) and would remain at zero skew, and no tree setting tried went below 9,474 (section 4).
+- In the rest of cgn_mxu 14 of the 20 block clock pins have no leaf buffer and hang on a chain of long-wire buffers from `repair_clock_nets`. The three upper accumulator groups share one of them and are clocked at 677 to 843 ps at BC against 564 ps for group 0. Only the three pairs of row clock pins 4.1 um apart form macro clusters, so `-macro_clustering_max_diameter 5` changes nothing.
+- Global routing of the rest of cgn_mxu has not finished. On 0426c58 it was still in its overflow iterations at iteration 19 of 30 after 38 minutes, with the overflow reported at 12,989 after 5 iterations, 11,159 after 10 and 7,136 after 15, almost all on the nets between rows.
+- The pins of cgn_mxu_row are placed by its own run on all four edges (psum_i has 102 pins on the right, 83 at the bottom, 75 at the top and 60 on the left), and the macro placer sets the 16 rows in a snake in which rows 5 and 6 and rows 11 and 12 are not neighbours. Many of the 454 nets between consecutive rows therefore run across other rows, where only M6 and M7 are free.
 - The rest of cgn_dma has not been detailed-routed, and its two block clock pins hang without a leaf buffer at about 200 ps slew.
 - The detailed route of cgn_beam_queue has been started four times from its stored global route and never finished, once ended by the out-of-memory killer at 7.0 GB.
 - cgn_beam_search has reached placement only, and at 34,848 cells it is at the top of what one run can route here.
