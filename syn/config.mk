@@ -167,10 +167,10 @@ export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
 # The skew chains of the array are shift registers with no logic between
 # stages. At BC a stage launches about 49 ps after its clock and the check
 # asks for 11 ps of hold time, 25 ps of uncertainty and 30 ps of margin, so
-# every stage needs about 17 ps of delay even on a leaf buffer shared with the
-# stage before. Hold repair needs about 9,500 buffers, above the stock limit
-# of 20 percent of the instances (4,248), so the limit is raised to 50 percent
-# at clock tree synthesis and at global routing.
+# every stage needs about 17 ps of delay even at zero skew. Hold repair needs
+# about 9,500 buffers, above the stock limit of 20 percent of the instances
+# (4,248), so the limit is raised to 50 percent at clock tree synthesis and at
+# global routing.
 export PRE_CTS_TCL             = $(SYN_DIR)/cts_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(SYN_DIR)/cts_hold.tcl
 export CGN_HOLD_BUFFER_PERCENT = 50
