@@ -160,24 +160,26 @@ following table (`syn/README.md`, section 1).
 ### 4.4 Place and route
 
 The units and blocks that `make pnr` has routed at the place-and-route size with the present constraints are given in
-the following table. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace (one lane) were laid out whole, and the others
-are blocks of larger units, routed on M2 to M5 (`syn/README.md`). Slack is that of data paths, and the RTL column
-names the commit of main that was routed.
+the following table. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace (one lane) were laid out whole, and cgn_sig
+in parts, its block cgn_sig_hist first and then the rest around the block's abstract. The other rows are blocks of
+larger units, routed on M2 to M5 (`syn/README.md`). Slack is that of data paths, and the RTL column names the commit
+of main that was routed.
 
-Every row except cgn_cmd and cgn_seq routes the synthesized RTL of the present commit. Between the commit of each
-row and now, the RTL of those units changed only in assertions, in the simulation-only hand-off checker of cgn_sig and
-in the way cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values. cgn_cmd was routed
-before the area ends at 2^40 were checked (Interface Specification, sections 4.1, 6.1 and 7.1), and cgn_seq before
-it followed the array's pass queue for the class of the array counters. Both must be routed again. The detailed
-route of cgn_trace peaked at 22.1 GB, so it must run alone on a machine of 24 GB.
+Every row routes the synthesized RTL of the present commit. Between the commit of each row and now, the RTL of those
+units changed only in assertions, in comments, in the simulation-only hand-off checker of cgn_sig and in the way
+cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values. The routes of cgn_cmd, cgn_seq and
+cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The detailed route of cgn_trace peaked at
+22.1 GB, so it must run alone on a machine of 24 GB.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
 | cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +842 | +25 | 0 | 7bf8840 | `make pnr UNIT=cgn_regs NUM_CORES=1` |
 | cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | 70783fc | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
 | cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | 67be77b | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
-| cgn_seq | 34,768 | 4,596.0 | 0 | +530 | +67 | +936 | +22 | 0 | 4b48d96 | `make pnr UNIT=cgn_seq` |
+| cgn_seq | 35,056 | 4,633.8 | 0 | +554 | +66 | +936 | +24 | 0 | b9bfaed | `make pnr UNIT=cgn_seq NUM_CORES=4` |
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | 7bf8840 | `make pnr UNIT=cgn_trace NUM_CORES=4` |
+| cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
+| cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_mxu_row | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu_acc | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
 | cgn_dma_tile | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | a2a429a | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |

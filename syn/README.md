@@ -85,7 +85,7 @@ syn/flow_report.py then reads synth_stat.txt, every stage summary and, after rou
 
 ## 4 Results
 
-The table below gives the latest layout result of every unit and block at the place-and-route configuration as of 7bf8840, whose RTL equals that of d2b089b. Slack is that of data paths in ps, and the RTL commit column names the commit that was laid out. "Present" means the synthesized RTL of that unit has not changed since, "older" means it has and the unit must be routed again, and "not recorded" means the run's commit was not written down. Rows short of clock tree synthesis give no slack, because their clocks are still ideal, and only routed rows give a DRC count.
+The table below gives the latest layout result of every unit and block at the place-and-route configuration on the RTL of the present commit. Slack is that of data paths in ps, and the RTL commit column names the commit that was laid out. "Present" means the synthesized RTL of that unit has not changed since, "older" means it has and the unit must be routed again, and "not recorded" means the run's commit was not written down. Rows short of clock tree synthesis give no slack, because their clocks are still ideal, and only routed rows give a DRC count.
 
 | Unit or block | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Stage reached | RTL commit | Make command |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|---|
@@ -93,7 +93,7 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | Passed | 67be77b, present | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_trace NUM_CORES=4` |
 | cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | Passed | 70783fc, present | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
-| cgn_seq | 34,768 | 4,596.0 | 0 | +530 | +67 | +936 | +22 | 0 | Passed on older RTL | 4b48d96, older | `make pnr UNIT=cgn_seq` |
+| cgn_seq | 35,056 | 4,633.8 | 0 | +554 | +66 | +936 | +24 | 0 | Passed | b9bfaed, present | `make pnr UNIT=cgn_seq NUM_CORES=4` |
 | cgn_mxu_row (block) | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu_acc (block) | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
 | cgn_mxu, rest | 16,800 | 2,558.3 (standard cells) | 20 | +106 | +29 | +694 | +30 | | Clock tree synthesis; global route in overflow | 0426c58, present | `make pnr UNIT=cgn_mxu PNR_STAGE=grt PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` |
@@ -112,7 +112,7 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_sig, whole | 51,328 at floorplan | 6,390.8 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig PNR_BLOCKS_cgn_sig= PNR_STAGE=floorplan NUM_CORES=1` |
 
-Between each "present" commit and 7bf8840 the synthesized RTL of that unit changed only in assertions and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd was routed before it refused descriptors and rings whose areas end above 2^40, and cgn_seq before it took the class of the array counters from a copy of the array's pass queue. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics. The rest of cgn_mxu on 0426c58 was laid out with its blocks at cts (13,057 cells in cgn_mxu_row and 4,847 in cgn_mxu_acc at that stage), and its figures are those of its clock tree stage, after 9,474 hold buffers, with the registers clocked at 746 to 1,102 ps at BC and 1,071 to 1,466 ps at WC and the block pins at 558 to 888 ps and 760 to 1,122 ps. Its setup slack at WC is set by the input vec_valid_i, and +596 ps from register to register.
+Between each "present" commit and now the synthesized RTL of that unit changed only in assertions, in comments and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd and cgn_seq were routed again on their present RTL, in 32 and 38 minutes with peaks of 10.3 and 10.7 GB, cgn_seq after a DWPW layer that does not read the previous output in place was made to wait for the whole previous layer. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics. The rest of cgn_mxu on 0426c58 was laid out with its blocks at cts (13,057 cells in cgn_mxu_row and 4,847 in cgn_mxu_acc at that stage), and its figures are those of its clock tree stage, after 9,474 hold buffers, with the registers clocked at 746 to 1,102 ps at BC and 1,071 to 1,466 ps at WC and the block pins at 558 to 888 ps and 760 to 1,122 ps. Its setup slack at WC is set by the input vec_valid_i, and +596 ps from register to register.
 
 The clock tree of the rest of cgn_mxu was tried with the settings in the table below on the RTL of 0426c58, all from one placement of `make pnr UNIT=cgn_mxu PNR_STAGE=cts PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` with the blocks at cts. Each trial runs the clock tree step again with the hold repair of the flow. Hold endpoints and the worst hold slack are taken at BC before repair, and the clock ranges are the "Clock, registers" and "Clock, macros" fields at BC.
 
@@ -228,7 +228,6 @@ The latest runs, on the RTL of f76566e with NUM_CORES=1, JOBS=1 and the 7 GB cap
 Release 1.0 is not declared, because not every unit has passed `make pnr`. The open points are listed below.
 
 - cgn_top has not been laid out as a whole, and cgn_sig is the only unit in parts that has passed.
-- cgn_cmd and cgn_seq passed on older RTL and must be routed again.
 - The rest of cgn_mxu passes clock tree synthesis only with 9,474 hold buffers for 4,110 registers. About 6,000 of them are set by the hold budget of a skew-chain stage (25 ps uncertainty and 30 ps margin against 49 ps from clock to output at BC) and would remain at zero skew, and no tree setting tried went below 9,474 (section 4).
 - In the rest of cgn_mxu 14 of the 20 block clock pins have no leaf buffer and hang on a chain of long-wire buffers from `repair_clock_nets`. The three upper accumulator groups share one of them and are clocked at 677 to 843 ps at BC against 564 ps for group 0. Only the three pairs of row clock pins 4.1 um apart form macro clusters, so `-macro_clustering_max_diameter 5` changes nothing.
 - Global routing of the rest of cgn_mxu has not finished. On 0426c58 it was still in its overflow iterations at iteration 25 of 30 after 65 minutes, each iteration taking longer than the one before, with the overflow reported at 12,989 after 5 iterations, 11,159 after 10, 7,136 after 15, 5,517 after 20 and 1,884 after 25, almost all on the nets between rows.
