@@ -85,7 +85,7 @@ syn/flow_report.py then reads synth_stat.txt, every stage summary and, after rou
 
 ## 4 Results
 
-The table below gives the latest layout result of every unit and block at the place-and-route configuration on the RTL of the present commit. Slack is that of data paths in ps, and the RTL commit column names the commit that was laid out. "Present" means the synthesized RTL of that unit has not changed since, "older" means it has and the unit must be routed again, and "not recorded" means the run's commit was not written down. Rows short of clock tree synthesis give no slack, because their clocks are still ideal, and only routed rows give a DRC count.
+The table below gives the latest layout result of every unit and block at the place-and-route configuration. Slack is that of data paths in ps, and the RTL commit column names the commit that was laid out. "Present" means the synthesized RTL of that unit has not changed since, "older" means it has and the unit must be routed again, and "not recorded" means the run's commit was not written down. Rows short of clock tree synthesis give no slack, because their clocks are still ideal, and only routed rows give a DRC count.
 
 | Unit or block | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Stage reached | RTL commit | Make command |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|---|
