@@ -230,7 +230,7 @@ Release 1.0 is not declared, because not every unit has passed `make pnr`. The o
 - cgn_top has not been laid out as a whole, and cgn_sig is the only unit in parts that has passed.
 - The rest of cgn_mxu passes clock tree synthesis only with 9,474 hold buffers for 4,110 registers. About 6,000 of them are set by the hold budget of a skew-chain stage (25 ps uncertainty and 30 ps margin against 49 ps from clock to output at BC) and would remain at zero skew, and no tree setting tried went below 9,474 (section 4).
 - In the rest of cgn_mxu 14 of the 20 block clock pins have no leaf buffer and hang on a chain of long-wire buffers from `repair_clock_nets`. The three upper accumulator groups share one of them and are clocked at 677 to 843 ps at BC against 564 ps for group 0. Only the three pairs of row clock pins 4.1 um apart form macro clusters, so `-macro_clustering_max_diameter 5` changes nothing.
-- Global routing of the rest of cgn_mxu has not finished. On 0426c58 it was stopped in its overflow iterations at iteration 25 of 30 after about 75 minutes, when its session ended, each iteration taking longer than the one before, with the overflow reported at 12,989 after 5 iterations, 11,159 after 10, 7,136 after 15, 5,517 after 20 and 1,884 after 25, almost all on the nets between rows.
+- Global routing of the rest of cgn_mxu has not finished. On 0426c58 it was stopped in its overflow iterations at iteration 25 of 30 after about 75 minutes, when the run was ended, each iteration taking longer than the one before, with the overflow reported at 12,989 after 5 iterations, 11,159 after 10, 7,136 after 15, 5,517 after 20 and 1,884 after 25, almost all on the nets between rows.
 - The pins of cgn_mxu_row are placed by its own run on all four edges (psum_i has 102 pins on the right, 83 at the bottom, 75 at the top and 60 on the left), and the macro placer sets the 16 rows in a snake in which rows 5 and 6 and rows 11 and 12 are not neighbours. Many of the 454 nets between consecutive rows therefore run across other rows, where only M6 and M7 are free.
 - The rest of cgn_dma has not been detailed-routed, and its two block clock pins hang without a leaf buffer at about 200 ps slew.
 - The detailed route of cgn_beam_queue has been started four times from its stored global route and never finished, once ended by the out-of-memory killer at 7.0 GB.
