@@ -201,20 +201,23 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 
 ## 5 Known issues
 
-- Layout is incomplete, so release 1.0 is not declared. cgn_cmd and cgn_seq must be routed again on their present
-  RTL. cgn_sig, laid out in parts, has reached floorplan only. The rest of cgn_dma reaches global routing with positive
-  setup and hold on fixed macro rows, and the rests of cgn_beam, cgn_spad and cgn_vpu reach floorplan on fixed macro
-  columns, none of them routed. The block cgn_beam_search has reached placement only, and cgn_beam_queue has reached
-  global routing without a finished detailed route (`syn/README.md`).
-- The rest of cgn_mxu around its routed blocks passes clock tree synthesis only with 9,561 hold buffers for its
-  4,110 registers (`make pnr UNIT=cgn_mxu PNR_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2`, +468 ps setup
-  and +30 ps hold at WC, +27 ps hold at BC). Most of them delay stages of the array's skew chains, which have no logic
-  between stages, against a register tree whose trunk spreads over about 150 ps at BC. The upper accumulator groups
-  share a long-wire clock buffer and are clocked last. Global routing was stopped in its overflow iterations and has not
-  been run to the end (`syn/README.md`, section 6).
+- Layout is incomplete, so release 1.0 is not declared. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace pass
+  whole and cgn_sig passes in parts, but the rests of cgn_mxu, cgn_dma, cgn_beam, cgn_spad and cgn_vpu and the blocks
+  cgn_beam_search and cgn_beam_queue have not been routed, and cgn_top has not been laid out as a whole. The rest of
+  cgn_dma reaches global routing, the rest of cgn_vpu and cgn_beam_search reach placement, the rests of cgn_beam and
+  cgn_spad reach floorplan, and cgn_beam_queue has no finished detailed route (`syn/README.md`, sections 4 and 6).
+- The rest of cgn_mxu passes clock tree synthesis with 9,474 hold buffers for its registers
+  (`make pnr UNIT=cgn_mxu PNR_STAGE=grt PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2`, stage 4_cts, +106 ps setup
+  and +29 ps hold at WC, +30 ps hold at BC). About 6,000 of them are needed even at zero skew, because a stage of the
+  array's skew chains launches about 49 ps after its clock at BC against 11 ps of hold time, 25 ps of uncertainty and
+  the 30 ps margin. Global routing was stopped at its 25th of 30 overflow iterations with 1,884 overflows, almost all
+  on the nets between rows, whose pins lie on all four edges of the row block.
 - cgn_trace passes `make pnr UNIT=cgn_trace` with 9,002 hold buffers at clock tree synthesis (2.8 percent of its
   area), because its macro rows spread the register tree over five strips with about 135 ps of skew at BC. Its
   detailed route peaked at 22.1 GB of the machine's 23 GB.
+- The rest of cgn_vpu is 58,241 cells at placement, above cgn_trace, and has 7,952 data endpoints below the 30 ps hold
+  margin at BC before clock tree synthesis, most of them load-enable loops of a flop onto itself and writes into
+  register files with no logic between (`make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place NUM_CORES=1`).
 - cgn_vpu is above cgn_mxu at the place-and-route size, with 203,632 cells in its lanes alone (`make synth-cgn_vpu`),
   because the depthwise engine keeps its own requantizers for throughput.
 - DW_WAIT counts 119,208 cycles in `perf` (`make test`) against near zero, partly while the array is busy elsewhere, and
