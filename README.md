@@ -109,14 +109,14 @@ are given in the following table.
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
 | Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.00 % | <= 10 % | `make test` (`slot_swap`, default build) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
-| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 601 of 620 (96.94 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
-| Margins of the 19 float64 misses in that run | seven negative and one zero, six from 4e-9 to 0.0052 nats, three of 0.15, 0.30 and 1.19 nats | reported | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 12,422 of 12,422 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,306 of 5,311), 99.7 % branches (1,359 of 1,363); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
+| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 651 of 670 (97.16 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Margins of the 19 float64 misses in that run | eight negative and one zero, seven from 2e-9 to 0.0052 nats, three of 0.15, 0.30 and 1.19 nats | reported | `make test` (`numpy`, `beam_check.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 12,831 of 12,831 | all | `make test` (`numpy`, `check_conv.py`) |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,326 of 5,331), 99.8 % branches (1,364 of 1,367); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
 | cgn_dma requests of every client ending at 2^40 and one beat past it, and the request counters of cgn_dma at and one past their bounds, one simulation per case | 24 of 24 cases, each run past a bound reporting its own assertion by name | every case | `make unit-run-dma_bounds` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
-| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (bad352c) | 24.4 min, every check passed; CPU time not recorded | aim of 30 min | `.ci/run` |
-| Peak of the summed resident memory of every process of that run | 13.1 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
+| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (207a7c9) | 22.8 min, every check passed; CPU time not recorded | aim of 30 min | `.ci/run` |
+| Peak of the summed resident memory of every process of that run | 13.2 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
 
 ### 4.2 Formal
 
@@ -234,9 +234,9 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
 - No top-level test holds off an INT8 write of cgn_sig (0 of 72 hand-offs in `b2b_stage`), so
   `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
-- The float64 decoder check misses its gate after the log-softmax change, 601 of 620 (96.9 %) against 98 %
-  (`.ci/run` of bad352c, `make test`), and `numpy_beam` stays in `KNOWN_FAIL`. Of the 19 misses, eight have negative
-  margins (the lane found the likelier prefix) or zero. Six positive margins are below 0.006 nats, four of them below
+- The float64 decoder check misses its gate after the log-softmax change, 651 of 670 (97.2 %) against 98 %
+  (`.ci/run` of 207a7c9, `make test`), and `numpy_beam` stays in `KNOWN_FAIL`. Of the 19 misses, nine have negative
+  margins (the lane found the likelier prefix) or zero. Seven positive margins are below 0.006 nats, five of them below
   1e-6, which is within the rounding of the Q5.13 and Q5.16 log-add tables. Three are larger and have not been traced:
   0.15 nats (`array_counters`), 0.30 nats (`raw_areas`, the same chunk and margin as before the change, so the
   saturating normalizer was not its cause) and 1.19 nats (`raw_areas`, kind 0 on saturating samples).
@@ -246,5 +246,5 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 - No analysis shows that the weight tile fetches of a verified program stay within its weight image beyond the bounds
   that VERIFY checks (Interface Specification, section 7.3). The simulation assertion `a_wgt_top` of cgn_dma flags a
   tile request that ends above 2^40, and `make unit-run-dma_bounds` shows that it fires.
-- A full `.ci/run` took 44.9 minutes on this machine in an earlier stop and 24.4 minutes at the last commit, against the
+- A full `.ci/run` took 44.9 minutes on this machine in an earlier stop and 22.8 minutes at the last commit, against the
   aim of 30, because machines here differ in load. The coverage builds and runs repeat most of the test step.
