@@ -136,7 +136,7 @@ $(foreach u,$(UNIT_TESTS_PNR),$(eval $(call unit_pnr_run,$(u))))
 # Bound cases of cgn_dma, one simulation each, because a fired assertion ends its run
 DMA_BOUNDS := $(BUILD)/unit/dma_bounds/Vtb_cgn_dma_bounds
 
-$(DMA_BOUNDS): dv/unit/dma/bounds.f dv/unit/dma/tb_cgn_dma_bounds.sv $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+$(DMA_BOUNDS): dv/unit/dma/bounds.f dv/unit/dma/tb_cgn_dma_bounds.sv dv/unit/dma/tb_cgn_dma_mem.svh $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 	@mkdir -p $(dir $@)
 	$(VERILATOR) --binary $(VFLAGS) $(VLT) -f dv/unit/dma/bounds.f --top-module tb_cgn_dma_bounds -Mdir $(dir $@) \
 	  > $(dir $@)build.log 2>&1 || { tail -30 $(dir $@)build.log; exit 1; }

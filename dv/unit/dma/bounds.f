@@ -1,3 +1,4 @@
+-Idv/unit/dma
 rtl/pkg/cgn_axi_pkg.sv
 rtl/pkg/cgn_pkg.sv
 rtl/lib/cgn_fifo.sv

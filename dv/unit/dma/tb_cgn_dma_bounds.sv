@@ -164,30 +164,12 @@ module tb_cgn_dma_bounds;
   // ---------------------------------------------------------------------------
   // DRAM contents
   // ---------------------------------------------------------------------------
-  function automatic logic [31:0] mix(logic [39:0] addr);
-    logic [63:0] x;
-    x = {24'd0, addr} * 64'h9E37_79B9_7F4A_7C15;
-    x = x ^ (x >> 29);
-    x = x * 64'hBF58_476D_1CE4_E5B9;
-    return x[63:32] ^ x[31:0];
-  endfunction
-
-  function automatic logic [255:0] mem_beat(logic [39:0] addr);
-    logic [255:0] beat;
-    for (int i = 0; i < 8; i++) begin
-      beat[32*i+:32] = mix({addr[39:5], 5'd0} + 40'(4 * i));
-    end
-    return beat;
-  endfunction
+  `include "tb_cgn_dma_mem.svh"
 
   function automatic logic [VecWidth-1:0] tile_row_at(logic [39:0] addr, int unsigned row);
     logic [VecWidth-1:0] bytes;
     for (int b = 0; b < int'(Dim); b++) begin
-      logic [39:0]  byte_addr;
-      logic [255:0] beat;
-      byte_addr       = addr + 40'(row * Dim + b);
-      beat            = mem_beat(byte_addr);
-      bytes[8*b+:8] = beat[8*byte_addr[4:0]+:8];
+      bytes[8*b+:8] = mem_byte(addr + 40'(row * Dim + b));
     end
     return bytes;
   endfunction
