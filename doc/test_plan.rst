@@ -1449,8 +1449,9 @@ the writes after the error response were counted.
 VERIFY clears verified. ``slot_cmds`` looked only when its    7.1        ``reverify``
 status read found the VERIFY running, and only with a VERIFY
 that passes.
-Read priority among the read IDs. Left to ``dma``, because  2          ``read_order``
-the AXI master commits to an address when its valid rises.
+Read priority among the read IDs. Left to ``dma``,            2          ``read_order``
+because the AXI master commits to an address when its valid
+rises.
 SLOT_CMD_RESULT bit 31 set while a command is pending. Read   4.2        ``cmd_pending``
 as clear only.
 DW_WAIT on programs with DWPW layers. Printed by ``perf``,    4.5        ``dw_wait``, in part
