@@ -650,6 +650,33 @@ agrees. A decoder written in Python from the specification alone, kept outside t
 back-pointer words, log-probabilities, bases and qualities on every chunk dumped by ``make test`` and on over 800
 random chunks with hash widths of 8 to 48 bits.
 
+The three largest positive margins among the 19 misses of ``numpy_beam``, 0.15 nats (``array_counters``, chunk 3)
+and 0.30 and 1.19 nats (``raw_areas``, chunks 9 and 28), were followed frame by frame with ``dv/py/beam_trace.py``.
+The script runs the search of the specification and the float64 search side by side, prints the candidates of a
+frame in both, and decodes a chunk again with one approximation of the lane replaced at a time. The three chunks are
+on kind 0 with saturating samples. About 85 % of their frames have a logit at an end of the Q5.10 range, and 37 to
+39 % have two to four classes sharing the largest logit. In each chunk the two searches part where a group of
+candidates of equal score in the lane reaches past place 8, at frame 86 (12 candidates for 4 places), frame 95 (24
+for 8) and frame 14 (16 for 8) respectively. The lane keeps the members offered first (Decoder Lanes Specification,
+section 3.6). The float64 search separates them by terms 20 to 31 nats below their score, worth 8e-14 to 2e-9
+nats, which lie far below the resolution of the Q5.16 scores and outside the span of the log-add table.
+
+Replacing the Q5.13 log-probabilities by rounded float64 values or the log-add table by a rounded exact log-add, or
+removing the saturation at LZ13 and LZ, alone or together, leaves the lane's bases of all three chunks unchanged.
+A change of resolution alone changes them. A float64 search that renormalizes every frame gives other bases than
+``beam_check.py`` on 16 of the 670 chunks, two of them among these three, and a fixed-point search with 40 fraction
+bits decodes all three differently from the lane. A search in 60 decimal digits gives bases 30.4, 23.5 and 1.4 nats
+less probable than the lane's, and at width 32 the margins are -0.61, 0.71 and 1.19 nats. These misses are
+therefore not lane errors, and on chunks whose logits tie the float64 search is one resolution among several
+rather than a reference. The statement above that exact ties resolve as in the lane holds only for scores that are
+equal in float64.
+
+Proposed addition to the Decoder Lanes Specification, section 3.6 (proposed, not adopted): "Candidates whose
+scores differ by less than the resolution of the Q5.16 format, or only by terms more than 12 nats below them, have
+equal scores in the lane and keep their offer order. Where such a group reaches past place W, as it often does on
+frames whose largest logit is shared by several classes, the lane keeps other prefixes than a search of higher
+precision, and its bases can then differ from those of a float64 search by a nat or more in either direction."
+
 
 2.5 Seed sweep
 --------------
