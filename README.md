@@ -236,10 +236,16 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
 - The float64 decoder check misses its gate after the log-softmax change, 651 of 670 (97.2 %) against 98 %
   (`.ci/run` of 207a7c9, `make test`), and `numpy_beam` stays in `KNOWN_FAIL`. Of the 19 misses, nine have negative
-  margins (the lane found the likelier prefix) or zero. Seven positive margins are below 0.006 nats, five of them below
-  1e-6, which is within the rounding of the Q5.13 and Q5.16 log-add tables. Three are larger and have not been traced:
-  0.15 nats (`array_counters`), 0.30 nats (`raw_areas`, the same chunk and margin as before the change, so the
-  saturating normalizer was not its cause) and 1.19 nats (`raw_areas`, kind 0 on saturating samples).
+  margins (the lane found the likelier prefix) or zero, and seven positive margins are below 0.006 nats. The three
+  larger ones, 0.15 nats (`array_counters`) and 0.30 and 1.19 nats (`raw_areas`), were traced frame by frame with
+  `dv/py/beam_trace.py` on the dump of that run. In each, a group of candidates with equal Q5.16 scores reaches past
+  place 8 on a frame where several classes share the largest logit, and the lane keeps the members offered first, as
+  the Decoder Lanes Specification, section 3.6, requires. The float64 search separates them by 8e-14 to 2e-9 nats.
+  Exact log-probabilities, an exact log-add or no saturation leave the lane's bases unchanged, and a search in 60
+  decimal digits ends on bases 1.4 to 30.4 nats less likely than the lane's. The float64 search itself resolves such ties by its
+  own rounding, so on these chunks the gate measures how ties fall. The gate and its population are kept as the
+  Verification Plan fixes them, and the proposed sentence for the specification is in the Verification Plan, section
+  2.4, not adopted.
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
