@@ -1217,6 +1217,170 @@ module tb_cgn_dma;
     check(idle && dir_bus_err.size() == 0, "reset mid-burst: idle at the end");
   endtask
 
+  // A read client that refuses its data holds only itself. Its first beat stays unchanged, the other
+  // clients are served past it, and no burst is issued beyond its own buffer.
+  task automatic dir_read_held();
+    logic [1:0]     none[$];
+    int unsigned    ar_samples;
+    int unsigned    held_cycles;
+    int unsigned    held_changes;
+    bit             data_ok;
+    logic [39:0]    base;
+    cgn_dma_rdata_t first;
+
+    dir_reset();
+    base                  = 40'h70_0000_0000;
+    axi_rsp.ar_ready      = 1'b1;
+    rd_rsp_ready[CSample] = 1'b0;
+    for (int n = 0; n < 5; n++) begin
+      dir_rd_req[CSample].push_back('{addr: base + 40'(n * 4096), beats: 16, ctx: ctx_id_t'(n + 1)});
+    end
+    dir_rd_req[CDesc].push_back('{addr: base + 40'h10_0000, beats: 2, ctx: '0});
+    dir_rd_req[CParam].push_back('{addr: base + 40'h20_0000, beats: 3, ctx: ctx_id_t'(12)});
+    dir_run(20);
+    ar_samples = 0;
+    foreach (dir_ar[i]) ar_samples += (dir_ar[i].id == AxiIdSample);
+    check(ar_samples == 4 && dir_ar.size() == 6,
+          $sformatf("held read: %0d sample bursts and %0d in all issued, want 4 and 6", ar_samples, dir_ar.size()));
+
+    // Sample beats first, so the other clients' beats follow them on R
+    foreach (dir_ar[i]) if (dir_ar[i].id == AxiIdSample) dir_queue_r(dir_ar[i], none);
+    foreach (dir_ar[i]) if (dir_ar[i].id != AxiIdSample) dir_queue_r(dir_ar[i], none);
+    held_cycles  = 0;
+    held_changes = 0;
+    first        = '0;
+    for (int k = 0; k < 120; k++) begin
+      dir_step();
+      if (rd_rsp_valid[CSample]) begin
+        if (held_cycles == 0) first = rd_rsp[CSample];
+        held_changes += (rd_rsp[CSample] != first);
+        held_cycles++;
+      end
+    end
+    check(dir_rsp[CDesc].size() == 2 && dir_rsp[CParam].size() == 3,
+          $sformatf("held read: descriptor %0d of 2 and parameter %0d of 3 beats delivered past the held client",
+                    dir_rsp[CDesc].size(), dir_rsp[CParam].size()));
+    check(dir_rsp[CSample].size() == 0 && held_cycles > 100 && held_changes == 0 &&
+              first.data == mem_beat(base) && first.ctx == ctx_id_t'(1) && !first.last,
+          "held read: the first sample beat is offered and held unchanged");
+    check(dir_ar.size() == 6, "held read: no fifth sample burst while the buffer is full");
+
+    rd_rsp_ready[CSample] = 1'b1;
+    dir_run(30);
+    check(dir_ar.size() == 7 && dir_ar[6].id == AxiIdSample && dir_ar[6].addr == base + 40'(4 * 4096),
+          "held read: the fifth sample burst issued once beats were taken");
+    dir_queue_r(dir_ar[6], none);
+    dir_run(60);
+    data_ok = dir_rsp[CSample].size() == 80;
+    for (int n = 0; n < 80 && data_ok; n++) begin
+      data_ok = dir_rsp[CSample][n].data == mem_beat(base + 40'((n / 16) * 4096 + (n % 16) * 32)) &&
+                dir_rsp[CSample][n].ctx == ctx_id_t'(n / 16 + 1) && dir_rsp[CSample][n].last == (n % 16 == 15) &&
+                !dir_rsp[CSample][n].err;
+    end
+    check(data_ok, $sformatf("held read: %0d of 80 sample beats, in order and intact", dir_rsp[CSample].size()));
+    check(idle && dir_bus_err.size() == 0, "held read: idle at the end");
+  endtask
+
+  // A write client that refuses its responses has at most four requests taken. The completion client is
+  // answered past it, and each response keeps its own context and error.
+  task automatic dir_write_rsp_held();
+    int unsigned answered;
+    int unsigned lane_aws;
+    bit          order_ok;
+
+    dir_reset();
+    axi_rsp.aw_ready = 1'b1;
+    axi_rsp.w_ready  = 1'b1;
+    wr_wrsp_ready[1] = 1'b0;
+    for (int n = 0; n < 6; n++) dir_write(1, 40'h71_0000_0000 + 40'(n * 64), 1, ctx_id_t'(n + 2));
+    dir_write(0, 40'h71_0010_0000, 1, ctx_id_t'(9));
+    dir_run(30);
+    answered = 0;
+    lane_aws = 0;
+    foreach (dir_aw[i]) begin
+      lane_aws += (dir_aw[i].id == AxiIdResult0);
+      dir_b.push_back('{id: axi_id_t'(dir_aw[i].id), resp: (lane_aws == 2 && dir_aw[i].id == AxiIdResult0)
+                                                           ? AxiRespSlverr : AxiRespOkay});
+      answered++;
+    end
+    dir_run(40);
+    check(lane_aws == 4 && dir_wr_req[1].size() == 2,
+          $sformatf("held write response: %0d lane requests issued, want 4 with 2 waiting", lane_aws));
+    check(dir_wrsp[0].size() == 1 && !dir_wrsp[0][0].err && dir_wrsp[0][0].ctx == ctx_id_t'(9),
+          "held write response: the completion client is answered past the held lane");
+    check(dir_wrsp[1].size() == 0 && res_wrsp_valid[0] && res_wrsp[0].ctx == ctx_id_t'(2) && !res_wrsp[0].err,
+          "held write response: the first lane response is offered and held");
+
+    wr_wrsp_ready[1] = 1'b1;
+    dir_run(40);
+    for (int i = answered; i < dir_aw.size(); i++) dir_b.push_back('{id: axi_id_t'(dir_aw[i].id), resp: AxiRespOkay});
+    dir_run(40);
+    order_ok = dir_wrsp[1].size() == 6;
+    for (int n = 0; n < 6 && order_ok; n++) begin
+      order_ok = dir_wrsp[1][n].ctx == ctx_id_t'(n + 2) && dir_wrsp[1][n].err == (n == 1);
+    end
+    check(order_ok, $sformatf("held write response: %0d of 6 lane responses in order, only the second failed",
+                              dir_wrsp[1].size()));
+    check(dir_w_beats == 7 && dir_w_bad_last == 0 && idle, "held write response: every beat written, idle");
+  endtask
+
+  // Requests split at 4 KiB with an error in one burst only. A chunk client gets one bus error for the
+  // request, and the load client sees its beats flagged from the error to the end of that burst.
+  task automatic dir_split_read_errors();
+    logic [1:0] resp[$];
+    logic [1:0] none[$];
+    bit         flags_ok;
+
+    dir_reset();
+    axi_rsp.ar_ready = 1'b1;
+
+    // sample request of 4 beats split 2 + 2, SLVERR on the last beat of the first burst
+    dir_rd_req[CSample].push_back('{addr: 40'h72_0000_0FC0, beats: 4, ctx: ctx_id_t'(11)});
+    dir_run(8);
+    check(dir_ar.size() == 2 && dir_ar[0].len == 1 && dir_ar[1].addr == 40'h72_0000_1000,
+          "split read error: sample request split at the page boundary");
+    resp = '{AxiRespOkay, AxiRespSlverr};
+    dir_queue_r(dir_ar[0], resp);
+    dir_queue_r(dir_ar[1], none);
+    dir_run(20);
+    flags_ok = dir_rsp[CSample].size() == 4;
+    for (int k = 0; k < 4 && flags_ok; k++) begin
+      flags_ok = dir_rsp[CSample][k].last == (k == 3) && dir_rsp[CSample][k].ctx == ctx_id_t'(11) &&
+                 dir_rsp[CSample][k].data == mem_beat(40'h72_0000_0FC0 + 40'(32 * k));
+    end
+    check(flags_ok && dir_rsp[CSample][1].err, "split read error: four sample beats, last on the fourth only");
+    check(dir_bus_err.size() == 1 && dir_bus_err[0] == ctx_id_t'(11),
+          $sformatf("split read error: %0d bus errors for the sample request, want 1", dir_bus_err.size()));
+    dir_bus_err.delete();
+
+    // parameter request split 1 + 2, DECERR on the last beat of the request only
+    dir_rd_req[CParam].push_back('{addr: 40'h72_0001_0FE0, beats: 3, ctx: ctx_id_t'(13)});
+    dir_run(8);
+    resp = '{AxiRespOkay, AxiRespDecerr};
+    dir_queue_r(dir_ar[2], none);
+    dir_queue_r(dir_ar[3], resp);
+    dir_run(20);
+    check(dir_rsp[CParam].size() == 3 && !dir_rsp[CParam][0].err && !dir_rsp[CParam][1].err &&
+              dir_rsp[CParam][2].err && dir_rsp[CParam][2].last,
+          "split read error: parameter beats, only the last flagged");
+    check(dir_bus_err.size() == 1 && dir_bus_err[0] == ctx_id_t'(13),
+          $sformatf("split read error: %0d bus errors for the parameter request, want 1", dir_bus_err.size()));
+    dir_bus_err.delete();
+
+    // load request of 4 beats split 2 + 2, SLVERR on the first beat of the second burst
+    dir_rd_req[CLoad].push_back('{addr: 40'h72_0002_0FC0, beats: 4, ctx: '0});
+    dir_run(8);
+    resp = '{AxiRespSlverr};
+    dir_queue_r(dir_ar[4], none);
+    dir_queue_r(dir_ar[5], resp);
+    dir_run(20);
+    check(dir_rsp[CLoad].size() == 4 && !dir_rsp[CLoad][0].err && !dir_rsp[CLoad][1].err &&
+              dir_rsp[CLoad][2].err && dir_rsp[CLoad][3].err && dir_rsp[CLoad][3].last &&
+              dir_bus_err.size() == 0,
+          "split read error: load beats flagged from the error on, no chunk error");
+    check(idle, "split read error: idle at the end");
+  endtask
+
   initial begin
     int unsigned idle_wait;
     int unsigned reset_at;
@@ -1304,6 +1468,9 @@ module tb_cgn_dma;
     dir_write_split_error();
     dir_reset_mid_burst();
     dir_address_top();
+    dir_read_held();
+    dir_write_rsp_held();
+    dir_split_read_errors();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin
       $fatal(1, "dma test failed");
