@@ -373,6 +373,9 @@ module tb_cgn_sig_env
   logic         in_hold_done;
   int unsigned  sp_hold;
   logic         sp_hold_done;
+  int unsigned  last_hold;
+  logic         last_hold_done;
+  int unsigned  last_held;
 
   function automatic logic go();
     return rnd_below(100) >= stall_pct;
@@ -388,6 +391,8 @@ module tb_cgn_sig_env
   localparam int unsigned InHoldCycles = 3000;
   localparam int unsigned SpHoldAt     = 12;
   localparam int unsigned SpHoldCycles = 2000;
+  localparam int unsigned LastHoldAt   = 8;
+  localparam int unsigned LastHoldFor  = 40;
   localparam int unsigned SlowFrom     = 16;
   localparam int unsigned SlowTo       = 22;
 
@@ -451,6 +456,7 @@ module tb_cgn_sig_env
     in_consumed   = 1'b0;
     in_hold       = 0;
     sp_hold       = 0;
+    last_hold     = 0;
     beat_busy     = 1'b0;
     int8_owned    = 1'b0;
     chunk_fire    = 1'b0;
@@ -499,6 +505,8 @@ module tb_cgn_sig_env
     idle_check       = 1'b0;
     in_hold_done     = 1'b0;
     sp_hold_done     = 1'b0;
+    last_hold_done   = 1'b0;
+    last_held        = 0;
     @(posedge rst_ni);
     forever begin
       @(negedge clk_i);
@@ -604,6 +612,17 @@ module tb_cgn_sig_env
         next_norm++;
       end
 
+      // The last INT8 word of a chunk waits at the port once while the
+      // sequencer is ready, and the chunk must not be offered before it goes
+      if (last_hold == 0 && !last_hold_done && next_send >= LastHoldAt && u_dut.out_valid_q
+          && u_dut.out_int8_q && u_dut.u_norm.state_q == 4'd9 && u_dut.u_norm.write_count == '0) begin
+        last_hold      = LastHoldFor;
+        last_hold_done = 1'b1;
+      end
+      if (last_hold != 0 && in_valid) begin
+        fail($sformatf("chunk %0d offered while its last INT8 word waits at the port", next_in));
+      end
+
       // Sequencer side
       in_consumed = 1'b0;
       if (int8_owned) begin
@@ -622,6 +641,9 @@ module tb_cgn_sig_env
         in_hold_done = 1'b1;
       end
       in_ready = held_ready(in_hold);
+      if (last_hold != 0 && in_hold == 0) begin
+        in_ready = 1'b1;
+      end
       if (in_valid && in_ready) begin
         if (in_chunk === sent_ctx[next_in]) begin
           passed++;
@@ -689,6 +711,11 @@ module tb_cgn_sig_env
         sp_hold_done = 1'b1;
       end
       sp_req_ready = held_ready(sp_hold);
+      if (last_hold != 0) begin
+        last_hold--;
+        last_held++;
+        sp_req_ready = 1'b0;
+      end
 
       // Handshakes at the next edge
       #1;
@@ -754,6 +781,7 @@ module tb_cgn_sig_env
     check("all reports", longint'(next_norm), longint'(NumChunks));
     check("directed resets", longint'(resets_done), longint'(NumResets));
     check("long port and input holds", longint'({sp_hold_done, in_hold_done}), 64'b11);
+    check("last INT8 word held at the port", longint'(last_held), longint'(LastHoldFor));
     check("all areas back", longint'(raw_free_list.size()), longint'(Cfg.RawAreas));
     $display("[sig A=%0d] %0d hand-offs after a held-off INT8 write", Bytes, stalled_handoffs);
     if (stalled_handoffs > 0) begin
