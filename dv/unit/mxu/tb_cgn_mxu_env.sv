@@ -19,7 +19,9 @@ module tb_cgn_mxu_env
   localparam int unsigned Dim = Cfg.ArrayDim;
   localparam int unsigned VecWidth = Dim * 8;
   localparam int unsigned SumWidth = Dim * 32;
-  localparam int unsigned MaxLong = 600;
+  localparam int unsigned MaxRandom = 600;
+  localparam int unsigned MaxLong = 1023;
+  localparam int unsigned OutDepth = 2 * Dim + 16;
 
   typedef logic [VecWidth-1:0] vec_t;
   typedef logic [SumWidth-1:0] sum_t;
@@ -97,7 +99,7 @@ module tb_cgn_mxu_env
     end else if (multi) begin
       return $urandom_range(Cfg.AccDepth, 2 * Dim + 9);
     end
-    return $urandom_range(MaxLong, 2 * Dim + 9);
+    return $urandom_range(MaxRandom, 2 * Dim + 9);
   endfunction
 
   // Fixed arrays keep the reference loops fast
@@ -114,11 +116,19 @@ module tb_cgn_mxu_env
   // Their first vector waits until both tiles are loaded, so the second pass
   // reads each accumulator row one or two cycles after the first wrote it.
   localparam int unsigned ShortGroups = 2;
-  localparam int unsigned ShortVectors = 2 * (1 + 2);
+
+  // Then a group of two AccDepth passes at the extreme operands, whose last
+  // pass runs with the sums held off until the array stops taking vectors
+  localparam int unsigned HoldGroup = DirectedGroups + ShortGroups;
 
   int directed_vectors;
+  int calm_vectors;
+  int hold_first;
+  int hold_end;
+  int hold_sum_first;
 
-  task automatic build_group(bit directed, int short_length);
+  // Groups and length of zero, and a mode of -1, are drawn at random
+  task automatic build_group(int fixed_groups, int fixed_length, int fixed_mode, bit wait_tiles);
     int            row_groups;
     int            length;
     int            mode;
@@ -129,16 +139,9 @@ module tb_cgn_mxu_env
     row_groups = ($urandom_range(3) == 0) ? 1 : $urandom_range(5, 2);
     length     = pick_length(row_groups > 1);
     mode       = ($urandom_range(9) == 0) ? $urandom_range(3, 1) : 0;
-    if (directed) begin
-      row_groups = 2;
-      length     = DirectedLength;
-      mode       = 0;
-    end
-    if (short_length > 0) begin
-      row_groups = 2;
-      length     = short_length;
-      mode       = 0;
-    end
+    if (fixed_groups > 0) row_groups = fixed_groups;
+    if (fixed_length > 0) length = fixed_length;
+    if (fixed_mode >= 0) mode = fixed_mode;
 
     for (int i = 0; i < length; i++) begin
       for (int c = 0; c < Dim; c++) begin
@@ -169,7 +172,7 @@ module tb_cgn_mxu_env
         end
         vectors.push_back(word);
         pass_ends.push_back(i == length - 1);
-        wait_banks.push_back((short_length > 0) && (rg == 0) && (i == 0));
+        wait_banks.push_back(wait_tiles && (rg == 0) && (i == 0));
         for (int c = 0; c < Dim; c++) begin
           for (int r = 0; r < Dim; r++) begin
             acc[i][c] += $signed(x[r]) * $signed(weight[r][c]);
@@ -206,6 +209,19 @@ module tb_cgn_mxu_env
   longint      cycle;
   bit          built;
 
+  // Hold of the sums over the last pass of the hold group
+  typedef enum int {
+    HoldBefore,
+    HoldOn,
+    HoldReleased
+  } hold_e;
+
+  hold_e hold_state;
+  int    hold_expect;
+  int    hold_refused;
+  int    hold_passed;
+  int    hold_failed;
+
   function automatic int unsigned pick_stall();
     int unsigned kind = $urandom_range(4);
     case (kind)
@@ -221,10 +237,21 @@ module tb_cgn_mxu_env
     built            = 1'b0;
     directed_vectors = DirectedGroups * 2 * DirectedLength;
     for (int g = 0; g < NumGroups; g++) begin
-      if ((g >= DirectedGroups) && (g < DirectedGroups + ShortGroups)) begin
-        build_group(1'b0, g - DirectedGroups + 1);
+      if (g < DirectedGroups) begin
+        build_group(2, DirectedLength, 0, 1'b0);
+      end else if (g < HoldGroup) begin
+        build_group(2, g - DirectedGroups + 1, 0, 1'b1);
+      end else if (g == HoldGroup) begin
+        hold_first     = vectors.size() + Cfg.AccDepth;
+        hold_sum_first = expected.size();
+        build_group(2, Cfg.AccDepth, 3, 1'b0);
+        hold_end     = vectors.size();
+        calm_vectors = vectors.size();
+      end else if (g == NumGroups - 1) begin
+        // longest pass the count field allows, first and last at once
+        build_group(1, MaxLong, 0, 1'b0);
       end else begin
-        build_group(g < DirectedGroups, 0);
+        build_group(0, 0, -1, 1'b0);
       end
     end
     built = 1'b1;
@@ -252,9 +279,12 @@ module tb_cgn_mxu_env
       burst_vec   = 1'b0;
       gap_vec     = 0;
       gap_next    = 1'b0;
+      hold_state  = HoldBefore;
+      hold_passed <= 0;
+      hold_failed <= 0;
     end else if (built) begin
       cycle++;
-      if (admitted < directed_vectors + ShortVectors) begin
+      if (admitted < calm_vectors) begin
         stall_pass = 0;
         stall_vec  = 0;
         stall_tile = 0;
@@ -278,6 +308,28 @@ module tb_cgn_mxu_env
           last_directed = cycle;
         end
         admitted++;
+      end
+
+      // The hold starts with the first vector of the held pass, when every
+      // earlier sum should have left. Each sum still inside then takes one of
+      // the OutDepth places.
+      if ((hold_state == HoldBefore) && (admitted > hold_first)) begin
+        hold_state   = HoldOn;
+        hold_expect  = int'(OutDepth) - (hold_sum_first - next_sum);
+        hold_refused = 0;
+      end
+      if (hold_state == HoldOn) begin
+        hold_refused = (vec_valid && !vec_ready) ? hold_refused + 1 : 0;
+        if ((hold_refused >= 4 * int'(Dim)) || (admitted >= hold_end)) begin
+          hold_state = HoldReleased;
+          $display("[A=%0d] sums held off: %0d vectors of the pass taken, expected %0d", Dim,
+                   admitted - hold_first, hold_expect);
+          if ((admitted - hold_first == hold_expect) && sum_valid) begin
+            hold_passed <= 1;
+          end else begin
+            hold_failed <= 1;
+          end
+        end
       end
 
       if (!pass_valid || pass_ready) begin
@@ -326,7 +378,7 @@ module tb_cgn_mxu_env
         end
       end
 
-      sum_ready <= ($urandom_range(99) >= stall_sum);
+      sum_ready <= (hold_state != HoldOn) && ($urandom_range(99) >= stall_sum);
     end
   end
 
@@ -354,8 +406,10 @@ module tb_cgn_mxu_env
   int forward_passed;
   int forward_failed;
 
-  assign passed_o = sum_passed + rate_passed + forward_passed;
-  assign failed_o = sum_failed + rate_failed + forward_failed;
+  int hold_missed;
+
+  assign passed_o = sum_passed + rate_passed + forward_passed + hold_passed;
+  assign failed_o = sum_failed + rate_failed + forward_failed + hold_failed + hold_missed;
 
   // ---------------------------------------------------------------------------
   // Sum check
@@ -395,6 +449,7 @@ module tb_cgn_mxu_env
       rate_failed    <= 0;
       forward_passed <= 0;
       forward_failed <= 0;
+      hold_missed    <= 0;
     end else if (built && !done_o && (next_sum == expected.size()) && idle
                  && (next_vec == vectors.size()) && !vec_valid) begin
       done_o <= 1'b1;
@@ -414,6 +469,10 @@ module tb_cgn_mxu_env
         forward_failed <= 1;
       end else begin
         forward_passed <= 1;
+      end
+      if (hold_state != HoldReleased) begin
+        $display("[A=%0d] the sums were never held off over a whole pass", Dim);
+        hold_missed <= 1;
       end
       if (busy_cycles != admitted) begin
         $display("[A=%0d] busy count %0d differs from admissions %0d", Dim, busy_cycles, admitted);
