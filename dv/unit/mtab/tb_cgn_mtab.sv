@@ -796,7 +796,12 @@ module tb_cgn_mtab;
   bit            force_cmd;
   bit            script_valid;
   cgn_slot_cmd_e script_op;
+  int            script_slot;
   int            script_image;
+  bit            script_refs;
+  int            script_acq;
+  int            script_rel;
+  bit            script_acq_taken;
 
   function automatic void pick_command();
     int s = $urandom_range(0, NumSlots - 1);
@@ -873,11 +878,11 @@ module tb_cgn_mtab;
       script_valid   = 1'b0;
       d_cmd_valid    = 1'b1;
       d_cmd_op       = script_op;
-      d_cmd_slot     = 0;
+      d_cmd_slot     = script_slot;
       d_cmd_image    = script_image;
       slot_cmd_valid = 1'b1;
       slot_cmd_op    = script_op;
-      slot_cmd_slot  = '0;
+      slot_cmd_slot  = 8'(script_slot);
       slot_cmd_addr  = (script_image >= 0) ? dram_addr_t'(image[script_image].addr) : '0;
     end else if (!quiet && (force_cmd || $urandom_range(0, 5) == 0)) begin
       force_cmd = 1'b0;
@@ -890,6 +895,26 @@ module tb_cgn_mtab;
     end
 
     #1;
+
+    // scripted references, a dispatch taken only while the slot view allows it
+    if (script_refs) begin
+      script_acq_taken = 1'b0;
+      if (script_acq >= 0 && slot_ok[script_acq]) begin
+        script_acq_taken = 1'b1;
+        d_acq            = 1'b1;
+        d_acq_slot       = script_acq;
+        acq_valid        = 1'b1;
+        acq_slot         = slot_id_t'(script_acq);
+      end
+      if (script_rel >= 0) begin
+        d_rel      = 1'b1;
+        d_rel_slot = script_rel;
+        rel_valid  = 1'b1;
+        rel_slot   = slot_id_t'(script_rel);
+      end
+      script_acq = -1;
+      script_rel = -1;
+    end
     if (!quiet && $urandom_range(0, 3) == 0 && total_refs() < RobDepth) begin
       int s = $urandom_range(0, NumSlots - 1);
       if (slot_ok[s]) begin
@@ -899,7 +924,7 @@ module tb_cgn_mtab;
         acq_slot   = slot_id_t'(s);
       end
     end
-    if ($urandom_range(0, quiet ? 1 : 4) == 0) begin
+    if (!script_refs && $urandom_range(0, quiet ? 1 : 4) == 0) begin
       int s = $urandom_range(0, NumSlots - 1);
       if (m_refs[s] > 0) begin
         d_rel      = 1'b1;
@@ -1263,6 +1288,11 @@ module tb_cgn_mtab;
         check(!m_eng_busy, {d_case_name[c], ": engine still busy"});
         if (steps[step] == SlotCmdLoad) begin
           check(slot_load_result[0] == LoadResultOk, {d_case_name[c], ": LOAD did not end OK"});
+          if (image[img].prog_ok) begin
+            check(int'(slot_info[0].max_samples) == image[img].max_samples, $sformatf(
+                  "%s: sample limit %0d, expected %0d", d_case_name[c], slot_info[0].max_samples,
+                  image[img].max_samples));
+          end
         end
       end
       check(image[img].prog_ok == (d_case_expected[c] != LoadResultProgram), {
@@ -1363,6 +1393,151 @@ module tb_cgn_mtab;
     rec.in_base  = 20'(Dim * steps);
     return directed_image(rec, 0, 0, 0, -1, -1, 272);
   endfunction
+
+  // MaxLayers layers at stride 6, each reading what the one before wrote. The
+  // product of the strides passes 2^13 at the sixth layer and 6^13 is a multiple
+  // of 2^13, so the sample limit holds only if the product saturates.
+  int deep_img;
+
+  function automatic int deep_image();
+    longint     span = align_up(fm_bytes(8, (longint'(Cfg.MaxSamples) + 5) / 6));
+    cgn_layer_t rec[$];
+    cgn_layer_t layer;
+    for (int l = 0; l < MaxLayers; l++) begin
+      layer = plain_layer(OpConv, (l == 0) ? 1 : 8, (l == MaxLayers - 1) ? 5 : 8, 6, 1'b0);
+      layer.out_base = 20'((l % 2 == 0) ? 0 : span);
+      layer.in_base  = 20'((l % 2 == 0) ? span : 0);
+      rec.push_back(layer);
+    end
+    return chain_image(rec, 0, -1, -1, -1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Hot swap of slot 1 with its reference count at the top
+  // ---------------------------------------------------------------------------
+  localparam int unsigned SwapSlot = 1;
+
+  typedef struct {
+    cgn_slot_cmd_e   op;
+    int              acq;
+    int              rel;
+    bit              wait_engine;
+    cgn_cmd_result_e rsp;
+    bit              acq_ok;
+    cgn_slot_state_e state;
+    int              refs;
+    bit              empty;
+    string           what;
+  } swap_step_t;
+
+  swap_step_t swap[$];
+
+  function automatic void swap_step(cgn_slot_cmd_e op, int acq, int rel, bit wait_engine,
+                                    cgn_cmd_result_e rsp, bit acq_ok, cgn_slot_state_e state,
+                                    int refs, bit empty, string what);
+    swap_step_t step;
+    step.op          = op;
+    step.acq         = acq;
+    step.rel         = rel;
+    step.wait_engine = wait_engine;
+    step.rsp         = rsp;
+    step.acq_ok      = acq_ok;
+    step.state       = state;
+    step.refs        = refs;
+    step.empty       = empty;
+    step.what        = what;
+    swap.push_back(step);
+  endfunction
+
+  // Expected values are those of Interface Specification sections 7.1 and 11
+  function automatic void swap_steps();
+    int s = SwapSlot;
+    swap_step(SlotCmdErase, -1, -1, 1'b1, CmdResultOk, 1'b0, SlotEmpty, 0, 1'b1, "ERASE");
+    swap_step(SlotCmdLoad, -1, -1, 1'b1, CmdResultOk, 1'b0, SlotLoading, 0, 1'b0, "LOAD");
+    swap_step(SlotCmdVerify, -1, -1, 1'b1, CmdResultOk, 1'b0, SlotLoading, 0, 1'b0, "VERIFY");
+    swap_step(SlotCmdVerify, -1, -1, 1'b0, CmdResultOk, 1'b0, SlotLoading, 0, 1'b0,
+              "VERIFY repeated");
+    swap_step(SlotCmdActivate, -1, -1, 1'b1, CmdResultRefused, 1'b0, SlotLoading, 0, 1'b0,
+              "ACTIVATE while the repeated VERIFY runs");
+    swap_step(SlotCmdActivate, s, -1, 1'b0, CmdResultOk, 1'b1, SlotValid, 1, 1'b0,
+              "ACTIVATE with a dispatch in its cycle");
+    for (int r = 2; r <= RobDepth; r++) begin
+      swap_step(SlotCmdNone, s, -1, 1'b0, CmdResultOk, 1'b1, SlotValid, r, 1'b0,
+                $sformatf("dispatch %0d", r));
+    end
+    swap_step(SlotCmdRetire, s, -1, 1'b0, CmdResultOk, 1'b0, SlotRetiring, RobDepth, 1'b0,
+              "RETIRE with a dispatch in its cycle");
+    swap_step(SlotCmdRetire, -1, -1, 1'b0, CmdResultRefused, 1'b0, SlotRetiring, RobDepth, 1'b0,
+              "RETIRE of a RETIRING slot");
+    swap_step(SlotCmdLoad, -1, -1, 1'b0, CmdResultRefused, 1'b0, SlotRetiring, RobDepth, 1'b0,
+              "LOAD of a RETIRING slot");
+    swap_step(SlotCmdVerify, -1, -1, 1'b0, CmdResultRefused, 1'b0, SlotRetiring, RobDepth, 1'b0,
+              "VERIFY of a RETIRING slot");
+    swap_step(SlotCmdActivate, -1, -1, 1'b0, CmdResultRefused, 1'b0, SlotRetiring, RobDepth, 1'b0,
+              "ACTIVATE of a RETIRING slot");
+    swap_step(SlotCmdErase, -1, s, 1'b0, CmdResultOk, 1'b0, SlotRetiring, RobDepth - 1, 1'b0,
+              "ERASE with a release in its cycle");
+    for (int r = RobDepth - 2; r >= 1; r--) begin
+      swap_step(SlotCmdNone, -1, s, 1'b0, CmdResultOk, 1'b0, SlotRetiring, r, 1'b0,
+                $sformatf("release to %0d", r));
+    end
+    swap_step(SlotCmdNone, -1, s, 1'b0, CmdResultOk, 1'b0, SlotEmpty, 0, 1'b1, "last release");
+    swap_step(SlotCmdLoad, -1, -1, 1'b1, CmdResultOk, 1'b0, SlotLoading, 0, 1'b0, "LOAD again");
+    swap_step(SlotCmdErase, -1, -1, 1'b0, CmdResultOk, 1'b0, SlotEmpty, 0, 1'b1, "ERASE again");
+  endfunction
+
+  int unsigned n_swap;
+
+  task automatic run_hot_swap(int img);
+    script_refs = 1'b1;
+    swap_steps();
+    foreach (swap[i]) begin
+      int unsigned waited = 0;
+      if (swap[i].op != SlotCmdNone) begin
+        script_valid = 1'b1;
+        script_op    = swap[i].op;
+        script_slot  = SwapSlot;
+        script_image = (swap[i].op == SlotCmdLoad) ? img : -1;
+      end
+      script_acq = swap[i].acq;
+      script_rel = swap[i].rel;
+      run(1);
+
+      if (swap[i].op != SlotCmdNone) begin
+        check(slot_cmd_rsp_valid && slot_cmd_rsp == swap[i].rsp, $sformatf(
+              "hot swap, %s: response %s, expected %s", swap[i].what, slot_cmd_rsp.name(),
+              swap[i].rsp.name()));
+      end
+      if (swap[i].acq >= 0) begin
+        check(script_acq_taken == swap[i].acq_ok, $sformatf(
+              "hot swap, %s: dispatch %0s", swap[i].what, script_acq_taken ? "taken" : "refused"));
+      end
+      check(slot_info[SwapSlot].state == swap[i].state, $sformatf(
+            "hot swap, %s: state %s, expected %s", swap[i].what, slot_info[SwapSlot].state.name(),
+            swap[i].state.name()));
+      check(int'(slot_refs[SwapSlot]) == swap[i].refs, $sformatf(
+            "hot swap, %s: %0d references, expected %0d", swap[i].what, slot_refs[SwapSlot],
+            swap[i].refs));
+      check(evt_slot_empty == swap[i].empty, {"hot swap, ", swap[i].what, ": SLOT_EMPTY event"});
+      if (swap[i].state == SlotValid) begin
+        check(int'(slot_info[SwapSlot].max_samples) == image[img].max_samples,
+              {"hot swap, ", swap[i].what, ": sample limit"});
+      end
+
+      if (swap[i].wait_engine) begin
+        do begin
+          run(1);
+          waited++;
+        end while (m_eng_busy && waited < 20000);
+        check(!m_eng_busy, {"hot swap, ", swap[i].what, ": engine still busy"});
+        check(slot_load_result[SwapSlot] != LoadResultRunning &&
+              (swap[i].op == SlotCmdErase || slot_load_result[SwapSlot] == LoadResultOk),
+              {"hot swap, ", swap[i].what, ": did not end OK"});
+      end
+      n_swap++;
+    end
+    script_refs = 1'b0;
+  endtask
 
   // A packed map of 3 channels over 1,707 steps is 5,121 bytes, so its last byte
   // starts a word of its own at either array size
@@ -1473,6 +1648,9 @@ module tb_cgn_mtab;
     rec.res_base = 20'(short_in + short_dw - Dim);
     add_case(short_image(rec, short_in), LoadResultOk, "overlap with residual clear");
 
+    deep_img = deep_image();
+    add_case(deep_img, LoadResultOk, "MaxLayers layers at stride 6");
+
     weight_bound_cases();
   endfunction
 
@@ -1545,6 +1723,11 @@ module tb_cgn_mtab;
     quiet       = 1'b0;
     force_cmd   = 1'b0;
     script_valid = 1'b0;
+    script_slot  = 0;
+    script_refs  = 1'b0;
+    script_acq   = -1;
+    script_rel   = -1;
+    n_swap       = 0;
     n_both      = 0;
     n_verified  = 0;
     n_directed  = 0;
@@ -1575,6 +1758,7 @@ module tb_cgn_mtab;
     directed_cases();
     run_cases();
     run_aborts(abort_image());
+    run_hot_swap(deep_img);
 
     $display("results: ok %0d bus %0d crc %0d program %0d aborted %0d", n_result[LoadResultOk],
              n_result[LoadResultBus], n_result[LoadResultCrc], n_result[LoadResultProgram],
@@ -1586,6 +1770,7 @@ module tb_cgn_mtab;
     $display("verifies with a broken rule and a CRC that differs: %0d, directed cases: %0d", n_both,
              n_directed);
     $display("erased runs: %0d, load reads after the ERASE: %0d", n_aborts, n_late_reads);
+    $display("hot swap steps: %0d", n_swap);
     for (int v = 0; v < 2; v++) begin
       $display("%s erased at start %0d, issue %0d, data %0d, flush %0d, done %0d",
                (v != 0) ? "VERIFY" : "LOAD", n_phase[v][PhaseStart], n_phase[v][PhaseIssue],
@@ -1596,7 +1781,8 @@ module tb_cgn_mtab;
           n_result[LoadResultBus] > 0 && n_result[LoadResultAborted] > 0,
       "result coverage");
     check(n_cmd[CmdResultBusy] > 0 && n_cmd[CmdResultRange] > 0 && n_empty > 0, "command coverage");
-    check(n_both > 0 && n_directed == 41, "VERIFY rule coverage");
+    check(n_both > 0 && n_directed == 42, "VERIFY rule coverage");
+    check(n_swap == 2 * RobDepth + 12, "hot swap steps");
     check(n_prog_reads > 100 && n_qual_reads > 100, "read coverage");
     for (int s = 0; s < NumSlots; s++) check(m_refs[s] == 0 && !m_eng_busy, "drained");
 
