@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_cgn_mxu.sv
-// Systolic array unit testbench at both array sizes
+// Systolic array unit testbench at three array sizes
 // =============================================================================
 
 module tb_cgn_mxu;
@@ -12,10 +12,13 @@ module tb_cgn_mxu;
   logic rst_n;
   logic done_small;
   logic done_large;
+  logic done_odd;
   int   passed_small;
   int   failed_small;
   int   passed_large;
   int   failed_large;
+  int   passed_odd;
+  int   failed_odd;
 
   initial begin
     clk = 1'b0;
@@ -25,8 +28,8 @@ module tb_cgn_mxu;
   // ---------------------------------------------------------------------------
   // Reset at start and in mid-run
   // ---------------------------------------------------------------------------
-  // Each mid-run reset falls in a different state of the large array. Both
-  // environments then start their scenarios again from the first pass, so the
+  // Each mid-run reset falls in a different state of the large array. Every
+  // environment then starts its scenario again from the first pass, so the
   // run after the last reset is checked in full.
   localparam int unsigned MidResets = 4;
 
@@ -64,6 +67,16 @@ module tb_cgn_mxu;
   // ---------------------------------------------------------------------------
   // Array sizes
   // ---------------------------------------------------------------------------
+  // The third array is 12 wide, as the unit asks only for a multiple of its
+  // four-lane accumulator groups
+  function automatic cgn_cfg_t with_array_dim(int unsigned dim);
+    cgn_cfg_t cfg = CgnPnrCfg;
+    cfg.ArrayDim = dim;
+    return cfg;
+  endfunction
+
+  localparam cgn_cfg_t OddCfg = with_array_dim(12);
+
   tb_cgn_mxu_env #(
     .Cfg      (CgnPnrCfg),
     .NumGroups(180)
@@ -86,22 +99,37 @@ module tb_cgn_mxu;
     .failed_o(failed_large)
   );
 
+  tb_cgn_mxu_env #(
+    .Cfg      (OddCfg),
+    .NumGroups(120)
+  ) u_odd (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .done_o  (done_odd),
+    .passed_o(passed_odd),
+    .failed_o(failed_odd)
+  );
+
   // ---------------------------------------------------------------------------
   // Watchdog and summary
   // ---------------------------------------------------------------------------
   longint cycles;
+  int     passed;
+  int     failed;
+
+  assign passed = passed_small + passed_large + passed_odd;
+  assign failed = failed_small + failed_large + failed_odd;
 
   // Done flags are only looked at once reset has been released
   initial begin
     cycles = 0;
     @(posedge rst_n);
     @(posedge clk);
-    while (!(done_small && done_large)) begin
+    while (!(done_small && done_large && done_odd)) begin
       @(posedge clk);
       cycles++;
       if (cycles > WatchdogCycles) begin
-        $display("%0d passed, %0d failed", passed_small + passed_large,
-                 failed_small + failed_large + 1);
+        $display("%0d passed, %0d failed", passed, failed + 1);
         $fatal(1, "watchdog: no completion after %0d cycles", cycles);
       end
     end
@@ -109,9 +137,8 @@ module tb_cgn_mxu;
     if (resets != MidResets) begin
       $display("only %0d of %0d mid-run resets were reached", resets, MidResets);
     end
-    $display("%0d passed, %0d failed", passed_small + passed_large,
-             failed_small + failed_large + int'(resets != MidResets));
-    if ((failed_small + failed_large > 0) || (passed_small == 0) || (passed_large == 0)
+    $display("%0d passed, %0d failed", passed, failed + int'(resets != MidResets));
+    if ((failed > 0) || (passed_small == 0) || (passed_large == 0) || (passed_odd == 0)
         || (resets != MidResets)) begin
       $fatal(1, "mismatches found or nothing checked");
     end
