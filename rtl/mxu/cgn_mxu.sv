@@ -174,7 +174,9 @@ module cgn_mxu
         wgt_bank_q <= load_bank_q;
         wgt_row_q  <= load_row_q;
         load_row_q <= load_row_q + 1'b1;
+        // Wrap at the last row, because the array need not be a power of two wide
         if (load_row_q == RowWidth'(Dim - 1)) begin
+          load_row_q  <= '0;
           load_bank_q <= !load_bank_q;
         end
       end
