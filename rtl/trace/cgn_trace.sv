@@ -629,10 +629,8 @@ module cgn_trace
 
   // The logit bank is released once the quality section is past, or skipped
   assign bank_free_valid_o = !bank_freed_q &&
-                             (((state_q == TraceFill) && section_q == SectionMoves) ||
-                              ((state_q == TraceReq) && section_q == SectionMoves) ||
-                              ((state_q == TraceSend) && section_q == SectionMoves) ||
-                              (state_q == TraceWait));
+                             (((state_q == TraceFill || state_q == TraceReq || state_q == TraceSend) &&
+                               section_q == SectionMoves) || (state_q == TraceWait));
   assign bank_free_bank_o = chunk_q.bank;
 
   assign done_valid_o = (state_q == TraceWait) && (pending_q == '0);
@@ -691,7 +689,7 @@ module cgn_trace
       walk_issue && chunk_q.bank == b[0] |-> g_bank[b].rd_addr_q == walk_issue_q[FrameWidth-2:0]);
   end
 
-  a_walk_rank :
+  a_walk_class :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     walk_valid_q |-> int'(walk_class) < NumClasses);
 

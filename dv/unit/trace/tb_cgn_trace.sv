@@ -7,7 +7,6 @@ module tb_cgn_trace;
   import cgn_pkg::*;
 
   localparam int MaxFrames = 1024;
-  localparam int LogProbWidth = 19;
   localparam longint Watchdog = 3_000_000;
   localparam int NumChunks = 40;
 
@@ -147,9 +146,24 @@ module tb_cgn_trace;
   cgn_lane_done_t done_last;
   logic           wdat_always;
 
+  // Directed case controls
+  logic           stall_long;
+  logic           all_bases;
+  logic           overlap_writes;
+  int             abort_state;
+  logic           aborted;
+  logic           lp_closed;
+  int             late_reads;
+
+  // Long stalls hold each channel low for 50 cycles in every 170 or 200
   always @(negedge clk) begin
-    req_ready  = ($urandom_range(3) != 0);
-    wdat_ready = wdat_always || ($urandom_range(3) != 0);
+    if (stall_long) begin
+      req_ready  = (cycle % 170) >= 50;
+      wdat_ready = (cycle % 200) >= 50;
+    end else begin
+      req_ready  = ($urandom_range(3) != 0);
+      wdat_ready = wdat_always || ($urandom_range(3) != 0);
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -226,6 +240,10 @@ module tb_cgn_trace;
       if (bank_free_valid) begin
         bank_free_seen++;
         bank_free_last = bank_free_bank;
+        lp_closed      = 1'b1;
+      end
+      if (lp_valid && lp_closed) begin
+        late_reads++;
       end
       if (done_valid) begin
         done_seen++;
@@ -295,7 +313,7 @@ module tb_cgn_trace;
         int parent;
         int cls;
         parent = (f == 0) ? 0 : int'($urandom_range(width - 1));
-        cls    = ($urandom_range(1) == 0) ? 0 : int'($urandom_range(1, 4));
+        cls    = (!all_bases && $urandom_range(1) == 0) ? 0 : int'($urandom_range(1, 4));
         words[f][8*r+:8] = {3'(cls), 5'(parent)};
       end
       for (int c = 0; c < 5; c++) begin
@@ -356,7 +374,8 @@ module tb_cgn_trace;
       end
     end
 
-    // Error plan: 0 none, 1 context error before the first write, 2 failed write
+    // Error plan: 0 none, 1 context error before the first write, 2 failed write,
+    // 3 context errors on every other context, 4 failed last write
     fail_request = -1;
     expect_bus   = 1'b0;
     ctx_err      = '0;
@@ -365,10 +384,13 @@ module tb_cgn_trace;
       expect_bus   = 1'b1;
       exp_req.delete();
       exp_beat.delete();
-    end else if (err_mode == 2 && exp_req.size() > 0) begin
+    end else if (err_mode == 3) begin
+      ctx_err      = '1;
+      ctx_err[ctx] = 1'b0;
+    end else if ((err_mode == 2 || err_mode == 4) && exp_req.size() > 0) begin
       int keep;
       int drop_beats;
-      fail_request = int'($urandom_range(exp_req.size() - 1));
+      fail_request = (err_mode == 4) ? exp_req.size() - 1 : int'($urandom_range(exp_req.size() - 1));
       expect_bus   = 1'b1;
       keep         = fail_request + 1;
       drop_beats   = 0;
@@ -395,6 +417,7 @@ module tb_cgn_trace;
     seen_req.delete();
     seen_beat.delete();
     requests            = 0;
+    late_reads          = 0;
     bursts_late         = 0;
     beats_early         = 0;
     worst_excess        = 0;
@@ -414,12 +437,49 @@ module tb_cgn_trace;
     dd_best  = 5'(best);
     forever begin
       if (dd_ready) begin
+        lp_closed = 1'b0;
         @(negedge clk);
         break;
       end
       @(negedge clk);
     end
     dd_valid = 1'b0;
+
+    // Back-pointer words of a later chunk written into the other bank during the walk
+    if (overlap_writes) begin
+      for (int f = 0; f < frames; f++) begin
+        bp_we    = 1'b1;
+        bp_bank  = !bank[0];
+        bp_frame = 10'($urandom_range(MaxFrames - 1));
+        bp_data  = {8{$urandom}};
+        @(negedge clk);
+      end
+      bp_we = 1'b0;
+    end
+
+    // Reset once the unit reaches the given state, and leave the checks to the next chunk
+    if (abort_state >= 0) begin
+      // In the send state the reset waits for beats held in the beat FIFO
+      for (int i = 0; i < 20000; i++) begin
+        if (int'(u_dut.state_q) == abort_state && (abort_state != 5 || u_dut.beat_count >= 2)) break;
+        @(negedge clk);
+      end
+      check(int'(u_dut.state_q) == abort_state, $sformatf(
+            "chunk %0d: state %0d not reached for the reset", index, abort_state));
+      // In the send and wait states the reset falls at once, while beats and a response are due
+      if (abort_state < 5) repeat ($urandom_range(2)) @(negedge clk);
+      $display("reset in state %0d: %0d beats queued, %0d responses due, %0d requests", abort_state,
+               u_dut.beat_count, rsp_due.size(), requests);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rsp_due.delete();
+      rsp_err.delete();
+      rst_n = 1'b1;
+      check(done_seen == 0 && dd_ready, $sformatf(
+            "chunk %0d: done %0d before the reset, or not idle after it", index, done_seen));
+      aborted = 1'b1;
+      return;
+    end
 
     while (done_seen == 0) @(negedge clk);
     repeat (20) @(negedge clk);
@@ -480,6 +540,8 @@ module tb_cgn_trace;
           beat_errors,
           total_beats
           ));
+    check(late_reads == 0, $sformatf(
+          "chunk %0d: %0d log-probability reads after the logit bank was released", index, late_reads));
     check(bursts_late == 0 && beats_early == 0, $sformatf(
           "chunk %0d: %0d requests ended more than %0d cycles after their beats (worst %0d), %0d beats before a request",
           index,
@@ -510,6 +572,13 @@ module tb_cgn_trace;
     requests = 0;
     fail_request = -1;
     wdat_always = 1'b0;
+    stall_long = 1'b0;
+    all_bases = 1'b0;
+    overlap_writes = 1'b0;
+    abort_state = -1;
+    aborted = 1'b0;
+    lp_closed = 1'b0;
+    late_reads = 0;
     bursts_timed = 0;
     worst_excess_all = 0;
     repeat (5) @(negedge clk);
@@ -524,6 +593,45 @@ module tb_cgn_trace;
       err_mode = (k % 5 == 3) ? 1 : (k % 5 == 4) ? 2 : 0;
       run_chunk(k, frames, int'($urandom_range(1, 32)), k % 2, int'($urandom_range(3)),
                 int'($urandom_range(15)), err_mode, k % 3 == 2);
+    end
+
+    // Every frame a base: 1,024 bases fill the section buffer, and 32 survivors
+    all_bases = 1'b1;
+    run_chunk(100, 1024, 32, 0, 1, 3, 0, 1'b0);
+    run_chunk(101, 1024, 1, 1, 2, 4, 0, 1'b1);
+    run_chunk(102, 1, 1, 0, 0, 5, 0, 1'b0);
+    run_chunk(103, 33, 32, 1, 3, 6, 4, 1'b0);
+    all_bases = 1'b0;
+
+    // Context errors of every other context, a failed last write
+    run_chunk(104, 300, 8, 0, 0, 7, 3, 1'b0);
+    run_chunk(105, 0, 8, 1, 0, 8, 3, 1'b0);
+    run_chunk(106, 500, 4, 0, 1, 9, 4, 1'b0);
+    run_chunk(107, 256, 4, 1, 1, 10, 4, 1'b1);
+
+    // Long stalls of the request and data channels
+    stall_long = 1'b1;
+    run_chunk(108, 1024, 16, 0, 2, 11, 0, 1'b0);
+    run_chunk(109, 700, 2, 1, 3, 12, 2, 1'b0);
+    stall_long = 1'b0;
+
+    // Writes into the other back-pointer bank during the walk
+    overlap_writes = 1'b1;
+    run_chunk(110, 400, 8, 0, 0, 13, 0, 1'b0);
+    run_chunk(111, 1024, 32, 1, 1, 14, 0, 1'b0);
+    overlap_writes = 1'b0;
+
+    // Reset in each state, each followed by a chunk checked in full
+    for (int st = 1; st <= 6; st++) begin
+      aborted     = 1'b0;
+      abort_state = st;
+      stall_long  = (st == 5);
+      run_chunk(120 + 2 * st, 600, 8, st % 2, 1, 15, 0, 1'b0);
+      abort_state = -1;
+      stall_long  = 1'b0;
+      check(aborted, $sformatf("no reset in state %0d", st));
+      run_chunk(121 + 2 * st, 300, 8, st % 2, 2, 15, 0, 1'b0);
+      run_chunk(140 + st, 200, 4, 1 - st % 2, 3, 1, 0, 1'b0);
     end
 
     $display("write latency: %0d requests, last beat at most %0d cycles past the beat count and stalls",
