@@ -22,6 +22,12 @@ module tb_cgn_beam;
   localparam int KindExtreme = 4;
   localparam int KindFold = 5;
   localparam int KindHigh = 6;
+  localparam int KindSoftmax = 7;
+
+  // Log-probabilities of the directed softmax frames, taken from the specification
+  localparam int LogZero13 = -262144;
+  localparam int FiveEqual = -13185;
+  localparam int TwoEqual = -5678;
 
   import "DPI-C" function void beam_ref_set_logit(
     input int frame,
@@ -288,6 +294,10 @@ module tb_cgn_beam;
   int   chunk_tag = 0;
   int   gen_bases     [        $];
   int   high_frames   [         3];
+  int   gen_lp        [MaxFrames] [NumClasses];
+  int   hand_lp       [  NumDuts] [         2] [MaxFrames] [NumClasses];
+  logic hand_set      [  NumDuts] [         2];
+  int   hand_checked;
 
   function automatic int clamp_width(int beam);
     if (beam < 1) return 1;
@@ -375,6 +385,60 @@ module tb_cgn_beam;
           path.push_back(($urandom_range(9) < 4) ? 0 : rand_range(1, 4));
         end
       end
+      KindSoftmax: begin
+        // Frames whose log-probabilities follow from the rules by hand: log zeros,
+        // offsets at and just inside 32 nats, five and two equal logits
+        for (int f = 0; f < frames; f++) begin
+          int one;
+          int two;
+          one = (f / 7) % NumClasses;
+          two = (one + 1 + (f / 35) % (NumClasses - 1)) % NumClasses;
+          for (int c = 0; c < NumClasses; c++) begin
+            logits[f][c] = -32768;
+            gen_lp[f][c] = LogZero13;
+          end
+          case (f % 7)
+            0: begin
+              for (int c = 0; c < NumClasses; c++) gen_lp[f][c] = FiveEqual;
+            end
+            1: begin
+              logits[f][one] = rand_range(-32767, 32767);
+              gen_lp[f][one] = 0;
+            end
+            2: begin
+              logits[f][one] = 16384;
+              logits[f][two] = -16384;
+              gen_lp[f][one] = 0;
+            end
+            3: begin
+              logits[f][one] = 16384;
+              logits[f][two] = -16383;
+              gen_lp[f][one] = 0;
+              gen_lp[f][two] = -262136;
+            end
+            4: begin
+              for (int c = 0; c < NumClasses; c++) begin
+                logits[f][c] = 32767;
+                gen_lp[f][c] = FiveEqual;
+              end
+            end
+            5: begin
+              logits[f][one] = 32767;
+              logits[f][two] = 32767;
+              gen_lp[f][one] = TwoEqual;
+              gen_lp[f][two] = TwoEqual;
+            end
+            default: begin
+              int level;
+              level = rand_range(-32767, 32767);
+              logits[f][one] = level;
+              logits[f][two] = level;
+              gen_lp[f][one] = TwoEqual;
+              gen_lp[f][two] = TwoEqual;
+            end
+          endcase
+        end
+      end
       KindBlank: begin
         for (int f = 0; f < frames; f++) begin
           path.push_back(0);
@@ -424,6 +488,12 @@ module tb_cgn_beam;
     bank_ready[d][bank] = 1'b0;
     make_chunk(kind, frames);
     exp_bases[d][bank] = gen_bases;
+    hand_set[d][bank]  = (kind == KindSoftmax);
+    if (kind == KindSoftmax) begin
+      for (int f = 0; f < frames; f++) begin
+        for (int c = 0; c < NumClasses; c++) hand_lp[d][bank][f][c] = gen_lp[f][c];
+      end
+    end
 
     for (int f = 0; f < frames; f++) begin
       for (int c = 0; c < NumClasses; c++) begin
@@ -560,7 +630,7 @@ module tb_cgn_beam;
 
     // Bases from the device's back-pointers
     if (exp_kind[d][bank] != KindRandom && exp_kind[d][bank] != KindExtreme &&
-        exp_kind[d][bank] != KindHigh && frames > 0) begin
+        exp_kind[d][bank] != KindHigh && exp_kind[d][bank] != KindSoftmax && frames > 0) begin
       rank = 0;
       for (int f = frames - 1; f >= 0; f--) begin
         logic [7:0] entry;
@@ -585,6 +655,7 @@ module tb_cgn_beam;
     cgn_lane_start_t got;
     int frames;
     int lp_errors;
+    int hand_errors;
     int pend_frame;
     int pend_class;
     logic pend;
@@ -605,8 +676,9 @@ module tb_cgn_beam;
     frames    = exp_frames[d][bank];
 
     // Log-probability read-back with gaps
-    lp_errors = 0;
-    pend      = 1'b0;
+    lp_errors   = 0;
+    hand_errors = 0;
+    pend        = 1'b0;
     for (int f = 0; f <= frames; f++) begin
       for (int c = 0; c < NumClasses; c++) begin
         if (f == frames && c > 0) break;
@@ -617,6 +689,15 @@ module tb_cgn_beam;
                        pend_class, $signed(lp_data[d]), exp_lp[d][bank][pend_frame][pend_class]);
             end
             lp_errors++;
+          end
+          if (hand_set[d][bank]) hand_checked++;
+          if (hand_set[d][bank] &&
+              int'($signed(lp_data[d])) != hand_lp[d][bank][pend_frame][pend_class]) begin
+            if (hand_errors < 4) begin
+              $display("  dut %0d lp frame %0d class %0d: got %0d, rules give %0d", d, pend_frame,
+                       pend_class, $signed(lp_data[d]), hand_lp[d][bank][pend_frame][pend_class]);
+            end
+            hand_errors++;
           end
           pend = 1'b0;
         end
@@ -637,6 +718,11 @@ module tb_cgn_beam;
     end
     check(lp_errors == 0, $sformatf(
           "dut %0d F %0d: %0d log-probabilities differ", d, frames, lp_errors));
+    if (hand_set[d][bank]) begin
+      check(hand_errors == 0, $sformatf(
+            "dut %0d F %0d: %0d log-probabilities differ from the directed frames", d, frames,
+            hand_errors));
+    end
 
     // Release the back-pointer bank, then the logit bank
     repeat ($urandom_range(4)) @(negedge clk);
@@ -777,10 +863,17 @@ module tb_cgn_beam;
           ));
   endtask
 
-  // Reset with every lane idle in the testbench, then free every bank again
+  // Reset with every lane idle in the testbench, then free every bank again. The
+  // write client of the lane is reset with it.
   task automatic pulse_reset();
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
+    lane_reqs.delete();
+    lane_beats.delete();
+    rsp_due.delete();
+    rsp_err.delete();
+    lane_bank_freed[0] = 1'b0;
+    lane_bank_freed[1] = 1'b0;
     rst_n = 1'b1;
     for (int d = 0; d < NumDuts; d++) begin
       bank_ready[d][0] = 1'b1;
@@ -824,6 +917,8 @@ module tb_cgn_beam;
   initial begin
     chunk_spec_t specs[$];
     int merges_before;
+    int reset_delays[$] = '{0, 1, 3, 9, 13, 14, 15, 20, 33, 60};
+    hand_checked = 0;
 
     for (int d = 0; d < NumDuts; d++) begin
       logit_valid[d]   = 1'b0;
@@ -843,6 +938,8 @@ module tb_cgn_beam;
       bank_ready[d][1] = 1'b1;
       total_merges[d]  = 0;
       total_folds[d]   = 0;
+      hand_set[d][0]   = 1'b0;
+      hand_set[d][1]   = 1'b0;
     end
     for (int w = 0; w <= 32; w++) max_period[w] = 0;
     for (int i = 0; i < 3; i++) high_frames[i] = 0;
@@ -1039,6 +1136,76 @@ module tb_cgn_beam;
           "dec_done or the queued start survived the reset");
     specs = {spec(KindRandom, 60, 8), spec(KindPeaked, 70, 1), spec(KindRandom, 50, 32)};
     run_chunks(0, specs);
+
+    // Chunk edges: one and two frames at W = 32, one frame at W = 1 and clamped 0,
+    // 1,024 frames at W = 1, 1,023 and 513 frames
+    specs = {
+      spec(KindRandom, 1, 32),
+      spec(KindRandom, 2, 32),
+      spec(KindPeaked, 1, 1),
+      spec(KindRandom, 1, 0),
+      spec(KindRandom, 1024, 1),
+      spec(KindRepeat, 1023, 5),
+      spec(KindRandom, 513, 8),
+      spec(KindExtreme, 2, 32)
+    };
+    run_chunks(0, specs);
+    specs = {spec(KindRandom, 1, 32), spec(KindRandom, 1024, 2), spec(KindExtreme, 3, 32)};
+    run_chunks(1, specs);
+
+    // Log-probabilities of directed frames against the rules, then searched
+    specs = {
+      spec(KindSoftmax, 210, 1),
+      spec(KindSoftmax, 140, 8),
+      spec(KindSoftmax, 350, 32),
+      spec(KindSoftmax, 7, 4)
+    };
+    run_chunks(0, specs);
+    specs = {spec(KindSoftmax, 210, 32), spec(KindSoftmax, 70, 16)};
+    run_chunks(1, specs);
+    check(hand_checked == 5 * (210 + 140 + 350 + 7 + 210 + 70), $sformatf(
+          "%0d directed log-probabilities read back", hand_checked));
+
+    // dec_done held for 300 cycles with the next start queued for the other bank
+    begin
+      int writes;
+      produce(0, 0, KindRandom, 60, 8);
+      produce(0, 1, KindRandom, 50, 8);
+      while (!done_valid[0]) @(negedge clk);
+      writes = seen_count[0][1];
+      repeat (300) begin
+        if (!done_valid[0]) break;
+        @(negedge clk);
+      end
+      check(done_valid[0] && seen_count[0][1] == writes && writes == 0 &&
+              g_dut[0].u_dut.start_count == 2'd1,
+            "next start taken, or dec_done dropped, while dec_done was held");
+      consume(0, 0);
+      consume(0, 1);
+    end
+
+    // Resets 0 to 60 cycles after a start, in the log-softmax fill and the first
+    // frames, each followed by chunks on both banks
+    foreach (reset_delays[i]) begin
+      int d;
+      d = i % 2;
+      produce(d, i % 2, KindRandom, 80, (d == 1) ? 32 : 8);
+      repeat (reset_delays[i]) @(negedge clk);
+      check(seen_count[d][i%2] < 80, $sformatf("dut %0d: chunk ended before the reset", d));
+      pulse_reset();
+      specs = {spec(KindRandom, 40, 8), spec(KindRepeat, 30, 32)};
+      run_chunks(d, specs);
+    end
+
+    // Lane reset while the trace unit writes, then lane chunks checked in full
+    for (int st = 1; st <= 6; st++) begin
+      produce(LaneDut, 0, KindRandom, 300, 8);
+      for (int i = 0; i < 200000 && int'(u_trace.state_q) != st; i++) @(negedge clk);
+      check(int'(u_trace.state_q) == st, $sformatf("lane: trace state %0d not reached", st));
+      pulse_reset();
+      specs = {spec(KindRandom, 90, 8), spec(KindPeaked, 70, 1)};
+      run_chunks(LaneDut, specs);
+    end
 
     $display(
         "reference folds: full hash %0d, narrow hash %0d; queue merges: full hash %0d, narrow hash %0d",
