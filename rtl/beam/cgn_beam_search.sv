@@ -34,6 +34,7 @@ module cgn_beam_search
   localparam int unsigned Depth = Cfg.MaxBeam;
   localparam int unsigned CountWidth = $clog2(Depth + 1);
   localparam int unsigned LastSlot = NumClasses - 1;
+  localparam int unsigned DrainStages = 6;
 
   localparam hash_t KeyMask = hash_t'((64'd1 << HashWidth) - 64'd1);
 
@@ -73,7 +74,7 @@ module cgn_beam_search
   logic                              issue_last;
   logic                              form;
   logic                              pipe_empty;
-  logic            [            5:0] last_q;
+  logic            [DrainStages-1:0] last_slot_q;
   logic                              tail_q;
 
   // Pipeline, stage A to F
@@ -258,15 +259,15 @@ module cgn_beam_search
   // so the frame period does not depend on which candidates were dropped.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      last_q <= '0;
-      tail_q <= 1'b0;
+      last_slot_q <= '0;
+      tail_q      <= 1'b0;
     end else begin
       if (!stall) begin
-        last_q <= {last_q[4:0], issue && issue_last};
+        last_slot_q <= {last_slot_q[DrainStages-2:0], issue && issue_last};
       end
       if (form) begin
         tail_q <= 1'b0;
-      end else if (!stall && last_q[5]) begin
+      end else if (!stall && last_slot_q[DrainStages-1]) begin
         tail_q <= 1'b1;
       end
     end
