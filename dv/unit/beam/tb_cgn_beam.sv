@@ -249,6 +249,13 @@ module tb_cgn_beam;
     end
   end
 
+  // Cycles in which a finished chunk waits for a busy trace unit
+  int lane_done_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && done_valid[LaneDut] && !lane_done_ready) lane_done_waits++;
+  end
+
   // The trace unit frees the logit bank for the next chunk
   always @(negedge clk) begin
     if (rst_n && lane_bank_free_valid) begin
@@ -1196,6 +1203,21 @@ module tb_cgn_beam;
       specs = {spec(KindRandom, 40, 8), spec(KindRepeat, 30, 32)};
       run_chunks(d, specs);
     end
+
+    // Short chunks behind a long one, so that dec_done waits for the trace unit
+    lane_done_waits = 0;
+    specs = {
+      spec(KindPeaked, 1024, 1),
+      spec(KindRandom, 1, 1),
+      spec(KindRandom, 0, 8),
+      spec(KindRandom, 2, 32),
+      spec(KindRandom, 1, 32),
+      spec(KindRepeat, 700, 1),
+      spec(KindRandom, 0, 1)
+    };
+    run_chunks(LaneDut, specs);
+    check(lane_done_waits > 0, "lane: no chunk waited for the trace unit");
+    $display("lane: %0d cycles of dec_done waiting for the trace unit", lane_done_waits);
 
     // Lane reset while the trace unit writes, then lane chunks checked in full
     for (int st = 1; st <= 6; st++) begin
