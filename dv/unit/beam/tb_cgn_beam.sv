@@ -249,6 +249,24 @@ module tb_cgn_beam;
     end
   end
 
+  // Merges of the narrow-hash build on the last candidate of a frame, and merges
+  // of the candidate that follows a merge
+  int   last_merges;
+  int   chained_merges;
+  logic reinsert_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reinsert_seen <= 1'b0;
+    end else begin
+      if (g_dut[1].u_dut.u_queue.remove) begin
+        if (g_dut[1].u_dut.u_search.last_slot_q[5]) last_merges++;
+        if (reinsert_seen) chained_merges++;
+      end
+      reinsert_seen <= g_dut[1].u_dut.u_queue.reinsert;
+    end
+  end
+
   // Cycles in which a finished chunk waits for a busy trace unit
   int lane_done_waits;
 
@@ -926,6 +944,8 @@ module tb_cgn_beam;
     int merges_before;
     int reset_delays[$] = '{0, 1, 3, 9, 13, 14, 15, 20, 33, 60};
     hand_checked = 0;
+    last_merges = 0;
+    chained_merges = 0;
 
     for (int d = 0; d < NumDuts; d++) begin
       logit_valid[d]   = 1'b0;
@@ -1037,6 +1057,11 @@ module tb_cgn_beam;
     };
     run_chunks(1, specs);
     check(total_merges[1] - merges_before > 0, "narrow hash build saw no queue merge");
+    check(last_merges > 0 && chained_merges > 0, $sformatf(
+          "narrow hash build: %0d merges on a frame's last candidate, %0d right after a merge",
+          last_merges, chained_merges));
+    $display("narrow hash merges: %0d on a frame's last candidate, %0d right after a merge",
+             last_merges, chained_merges);
 
     // Beam and trace units together, result areas against the reference
     for (int t = 0; t < 4; t++) begin
