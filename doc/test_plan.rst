@@ -174,6 +174,13 @@ Test                    Build            Scope
                                          out of order
 ``cpl_first``           small            A completion write and result writes waiting for AW together
 ``commit_race``         small            COMMIT swept across the dispatch of a chunk one cycle at a time
+``idle_held``           small            STATUS.IDLE and ring writes with only a descriptor read, a completion
+                                         write response, ring room or the reads of an aborted LOAD
+                                         outstanding
+``refs_full``           small            Every context holding a reference on one slot, RETIRE, and the
+                                         references released one completion response at a time
+``desc_bounds``         small            Sample areas ending to the byte at 2^40, each reserved byte, flag and
+                                         high address bit, and the order of the dispatch checks
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -532,6 +539,31 @@ Test                  Stimulus and expected result
                       A dispatch in or before the cycle in which the port took the COMMIT must use the earlier
                       values, and the earlier and committed values must each be found at adjacent offsets on
                       one side of a single boundary.
+``idle_held``         ENABLE is cleared while exactly one kind of work is left: a descriptor read whose data
+                      the DRAM model holds, a completion write whose response it holds, an OK and a PARAM
+                      completion waiting for room in a ring of two entries, and the reads of a LOAD aborted
+                      by ERASE. STATUS.IDLE must read clear in every read over 3,000 cycles, and writes of
+                      SQ_SIZE, SQ_BASE_LO, CQ_SIZE and CQ_BASE_HI must give SLVERR and leave every ring
+                      register, SQ_TAIL and CQ_HEAD as they were. SQ_HEAD must not move when the held
+                      descriptor arrives. With the completion response held, CQ_TAIL must not advance and
+                      COMPLETION must stay clear, and both must follow the response. The aborted LOAD leaves
+                      the slot EMPTY with load result running until its reads return and then ABORTED. Last,
+                      the rings are moved at the clean point and chunks run on them, and no burst may reach
+                      a refused ring placement.
+``refs_full``         RobDepth + 2 chunks of 16 to 64 samples are posted on slot 0 while the first completion
+                      response is held. SQ_HEAD must stop at RobDepth, and slot 0 must hold RobDepth
+                      references. Slot 0 is retired, and the responses are released one at a time. After k
+                      of them the slot must read RETIRING with RobDepth - k references and SLOT_EMPTY clear,
+                      CQ_TAIL must read k, and after the last the slot must read EMPTY with SLOT_EMPTY set.
+                      The two chunks behind the full context table complete with SLOT.
+``desc_bounds``       Sample areas start 1 to 7 beats below 2^40 with counts that end them exactly at 2^40,
+                      2 or 30 bytes below it, or 2 bytes past it, which must give PARAM. Sample and result
+                      areas end together at 2^40. Addresses with bit 39 set run, and addresses with bit 40,
+                      41 or 63 set, off the grid by 1 or 16 bytes, or a result address of 2^40, give PARAM.
+                      The top bit of each reserved byte and of the flags gives PARAM. A sample area past 2^40
+                      on a retired slot and set flags on slot 200 give PARAM, and a count above MaxSamples on
+                      an EMPTY slot gives PARAM, while a count above the slot's limit on a retired slot gives
+                      SLOT.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -1283,7 +1315,8 @@ SLOT_CMD_RESULT bit 31 set while a command is pending         4.2        ``cmd_p
 COMMIT makes the staged values active                         4.2        ``reject``, ``soak``                    yes
 Clearing ENABLE stops fetch and dispatch                      4.3        ``stale_fetch``, ``soak``               yes
 Dispatched chunks complete after ENABLE is cleared            4.3        ``retire_queued``                       yes
-STATUS.IDLE only with nothing in flight                       4.3        ``soak``, ``ring_regs``                 yes
+STATUS.IDLE only with nothing in flight                       4.3        ``soak``, ``ring_regs``,                yes
+                                                                         ``idle_held``
 Failed completion write: HALTED, CQ_ERR_INDEX, FATAL          4.3, 6.2   ``cpl_error``, ``err_matrix``           yes
 No fetch, dispatch or completion while halted                 4.3        ``err_timing``, ``halt_busy``           yes
 ENABLE 0 to 1 clears HALTED, retries the same entry           4.3        ``cpl_error``, ``event_mask``           yes
@@ -1312,13 +1345,16 @@ Fetch only while enabled, not halted, with room               5.1        ``soak`
 SQ_HEAD advances at dispatch, entries below reusable          5.1        ``soak``                                yes
 SQ_TAIL moved back takes up to a lap of old entries           5.1        ``sq_rewind``                           added
 Completion at CQ_TAIL only while the ring has room            5.2        ``soak``                                yes
+CQ_TAIL advanced only by the completion write's response      5.2        ``idle_held``, ``refs_full``            traced
+At most RobDepth chunks dispatched ahead of their completion  3, 5.1     ``refs_full``                           traced
 Completions written in ring order                             1, 5.2     ``cpl_order``                           traced
 Completion written after its chunk's result writes            1          ``cpl_order``                           traced
 Phase 1 after CQ_SIZE, toggled at each wrap                   5.2        ``soak``                                yes
 Completion fields, zero reserved bytes                        5.2        every test (scoreboard)                 yes
 Contents of SLOT, PARAM, DESC and BUS completions             5.2        ``reject``, ``err_timing``              yes
 BUS entry keeps median, MAD, saturations and floor flag       5.2        ``bus_fields``                          traced
-Dispatch checks in order, the first failure decides           6.1        ``reject``, ``ring_place``              yes
+Dispatch checks in order, the first failure decides           6.1        ``reject``, ``ring_place``,             yes
+                                                                         ``desc_bounds``
 Failing chunk waits for its turn in ring order                6.1        ``reject``                              yes
 Failing chunk takes no reference, reads no samples            6.1        ``halt_busy``, ``err_matrix``,          added
                                                                          ``sq_rewind``
@@ -1346,6 +1382,7 @@ ERASE of a running LOAD or VERIFY, BUSY until ABORTED         7.1        ``slot_
 Aborted LOAD or VERIFY reads one burst at most, none stale    7.1        ``abort_reload``, every test (DRAM      added
                                                                          model)
 RETIRE gives EMPTY when the references reach zero             7.1        ``retire_busy``, ``retire_queued``      yes
+References count to RobDepth, each released by its response   4.2, 7.1   ``refs_full``                           traced
 VERIFY rules, PROGRAM ahead of CRC                            7.3        ``mtab``, ``dw_stride_reject``          yes
 VERIFY that ends PROGRAM reads no weights                     7.3        ``abort_reload``, ``weight_bounds``     added
 Each program rule broken alone ends PROGRAM, no chunk runs    7.3        ``verify_rules``                        traced
@@ -1383,7 +1420,10 @@ The requirement trace of section 5.3 added 20 rules and checked a 21st, the read
 unit testbench. A later pass over the ordering rules added two rules, the ring order of completion writes and their
 place after the chunk's result writes, and checked two more. The completion write ahead of result writes had been
 left to ``dma``, and the snapshot of a dispatch beside a COMMIT was claimed for ``random``, which writes COMMIT only
-while no chunk is in flight. These 25 rules are marked traced, each checked by a test written for it.
+while no chunk is in flight. A pass over the clean point, the context table and the dispatch bounds added three
+rules, the advance of CQ_TAIL at the completion response, the bound of RobDepth chunks ahead of their completions
+and the reference count up to RobDepth, and checked three more in part. These 28 rules are marked traced, each
+checked by a test written for it.
 
 5.2 Decoder Lanes Specification
 -------------------------------
@@ -1471,6 +1511,17 @@ a result write waiting beside a due completion.
 COMMIT in the cycle of a dispatch. ``random`` writes COMMIT   6.1, 11    ``commit_race``
 only between drained batches, and ``cp_reg_commit`` covers
 any COMMIT.
+STATUS.IDLE with one kind of work left. ``soak`` read it only  4.1, 4.3   ``idle_held``
+at random moments, and ``ring_regs`` only with chunks
+running.
+CQ_TAIL against the completion write's response. No test      5.2        ``idle_held``, ``refs_full``
+read CQ_TAIL while a completion response was held.
+References and the context table at RobDepth. ``soak``        3, 7.1     ``refs_full``
+spread its full table over three slots, and the bound was
+left to the ``cmd`` testbench and the cgn_mtab proof.
+Sample area end against 2^40. ``area_top`` moved it by       6.1        ``desc_bounds``
+whole beats, and ``random`` set reserved bytes, flags and
+high address bits at random.
 ============================================================  =========  ======================================
 
 The rules that are still checked in part or not at all are given in the following table.

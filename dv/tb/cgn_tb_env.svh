@@ -318,6 +318,9 @@ class cgn_tb_env;
       "cpl_order":   test_cpl_order();
       "cpl_first":   test_cpl_first();
       "commit_race": test_commit_race();
+      "idle_held":   test_idle_held();
+      "refs_full":   test_refs_full();
+      "desc_bounds": test_desc_bounds();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -339,5 +342,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_spec.svh"
   `include "cgn_tb_tests_rules.svh"
   `include "cgn_tb_tests_order.svh"
+  `include "cgn_tb_tests_hold.svh"
 
 endclass
