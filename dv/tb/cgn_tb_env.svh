@@ -321,6 +321,7 @@ class cgn_tb_env;
       "idle_held":   test_idle_held();
       "refs_full":   test_refs_full();
       "desc_bounds": test_desc_bounds();
+      "ring_fit":    test_ring_fit();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();

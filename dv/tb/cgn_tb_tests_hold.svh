@@ -399,3 +399,69 @@ task automatic test_desc_bounds();
   tb_check(dram.protocol_errors == 0, $sformatf("%0d AXI rule violations", dram.protocol_errors));
   final_checks();
 endtask
+
+// -----------------------------------------------------------------------------
+// ring_fit
+// -----------------------------------------------------------------------------
+task automatic hold_fit_expect(int unsigned base_lo, int unsigned base_hi, int unsigned size, logic [31:0] lo,
+                               logic [31:0] hi, int unsigned entries, string when);
+  host.expect_reg(base_lo, lo, 32'hFFFF_FFE0, {"BASE_LO ", when});
+  host.expect_reg(base_hi, hi, 32'hFF, {"BASE_HI ", when});
+  host.expect_reg(size, entries, 32'hFFFF, {"SIZE ", when});
+endtask
+
+// Each write is checked against the other two registers of its ring as they are.
+task automatic hold_ring_fit(int unsigned base_lo, int unsigned base_hi, int unsigned size, string name);
+  // Four entries ending at 2^40, then one beat lower
+  host.wr(base_lo, 0);
+  host.wr(size, 4);
+  host.wr(base_hi, 32'hFF);
+  host.wr(base_lo, 32'hFFFF_FF80);
+  host.wr(base_hi, 32'hFE);
+  host.wr(base_lo, 32'hFFFF_FFA0);
+  host.wr(base_hi, 32'hFF, AxiRespSlverr);
+  hold_fit_expect(base_lo, base_hi, size, 32'hFFFF_FFA0, 32'hFE, 4, {name, " after BASE_HI one beat past 2^40"});
+
+  // Resized below 2^40, then moved up and grown past it
+  host.wr(size, 3);
+  host.wr(base_hi, 32'hFF);
+  host.wr(size, 4, AxiRespSlverr);
+  host.wr(size, 32768, AxiRespSlverr);
+  hold_fit_expect(base_lo, base_hi, size, 32'hFFFF_FFA0, 32'hFF, 3, {name, " after SIZE past 2^40"});
+
+  // Largest ring ending at 2^40
+  host.wr(base_lo, 0);
+  host.wr(size, 32768);
+  host.wr(base_lo, 32'hFFF0_0000);
+  host.wr(base_lo, 32'hFFF0_0020, AxiRespSlverr);
+  hold_fit_expect(base_lo, base_hi, size, 32'hFFF0_0000, 32'hFF, 32768, {name, " after BASE_LO past 2^40"});
+  host.wr(base_hi, 32'hFE);
+  host.wr(base_lo, 32'hFFF0_0020);
+  host.wr(base_hi, 32'hFF, AxiRespSlverr);
+  hold_fit_expect(base_lo, base_hi, size, 32'hFFF0_0020, 32'hFE, 32768, {name, " after BASE_HI of a full-size ring"});
+endtask
+
+task automatic test_ring_fit();
+  start(8, 8);
+  bring_up(0, 0, seed);
+  submit_simple(make_desc(0, $urandom_range(300, 40), 0));
+  drain();
+  host.enable(0);
+  wait_idle();
+  hold_ring_fit(RegSqBaseLo, RegSqBaseHi, RegSqSize, "SQ");
+  hold_ring_fit(RegCqBaseLo, RegCqBaseHi, RegCqSize, "CQ");
+
+  // Both rings of three entries ending at 2^40
+  host.setup_rings(HoldTop - 64'd96, 3, HoldTop - 64'd192, 3);
+  host.enable(1);
+  for (int i = 0; i < 7; i++) submit_simple(make_desc(0, $urandom_range(300, 1), i % 5));
+  drain();
+  host.enable(0);
+  wait_idle();
+  host.setup_rings(SqBase, 8, CqBase, 8);
+  host.enable(1);
+  for (int i = 0; i < 3; i++) submit_simple(make_desc(0, $urandom_range(300, 1), i % 5));
+  drain();
+  tb_check(dram.protocol_errors == 0, $sformatf("%0d AXI rule violations", dram.protocol_errors));
+  final_checks();
+endtask
