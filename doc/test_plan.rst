@@ -181,6 +181,10 @@ Test                    Build            Scope
                                          references released one completion response at a time
 ``desc_bounds``         small            Sample areas ending to the byte at 2^40, each reserved byte, flag and
                                          high address bit, and the order of the dispatch checks
+``ring_fit``            small            Ring register writes checked against the other two registers of their
+                                         ring, at 2^40 and one beat past it, up to 32,768 entries
+``cq_phase``            small            CQ_SIZE written while the block is on phase 0, and CQ_BASE moved on
+                                         phase 0
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -564,6 +568,17 @@ Test                  Stimulus and expected result
                       on a retired slot and set flags on slot 200 give PARAM, and a count above MaxSamples on
                       an EMPTY slot gives PARAM, while a count above the slot's limit on a retired slot gives
                       SLOT.
+``ring_fit``          At a clean point each ring is taken through rings of 4, 3 and 32,768 entries ending at
+                      2^40. BASE_HI, SIZE and BASE_LO writes that would end a ring one beat past 2^40 must give
+                      SLVERR and leave the ring as it was, while the same values are taken where the other two
+                      registers let the ring fit. Chunks then run on both rings of three entries ending at
+                      2^40, and again after the rings are moved back by the order of section 4.1 of the
+                      Interface Specification.
+``cq_phase``          Three completions on a ring of two entries leave the block on phase 0. CQ_SIZE is then
+                      written with its own value and later with 5, each on phase 0, and the next entries must
+                      carry phase 1, with CQ_TAIL and CQ_HEAD read as 0. Last, CQ_BASE is moved on phase 0 and
+                      the completions must go on at the same index with phase 0 and toggle at the wrap. The
+                      ring entries not yet written hold the phase that would be mistaken for a new entry.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -1297,8 +1312,10 @@ Write to a read-only register refused, no effect              4.1        ``reg_m
 Read of a write-only register gives OKAY and 0                4.1        ``reg_map``                             yes
 WSTRB other than 0xF refused, no effect                       4.1        ``reg_map``                             yes
 Field value out of range refused, no effect                   4.1, 4.2   ``reg_map``, ``reject``                 yes
-Ring registers written only at a clean point                  4.1        ``ring_regs``                           yes
-Refused ring write leaves chunks on their rings               4.1        ``ring_regs``                           yes
+Ring registers written only at a clean point                  4.1        ``ring_regs``, ``idle_held``            yes
+Refused ring write leaves chunks on their rings               4.1        ``ring_regs``, ``idle_held``            yes
+Ring write ending a ring above 2^40 refused, checked against  4.1        ``area_top``, ``ring_fit``              yes
+the other registers of its ring
 Read and write in one cycle, write first                      4.1, 11    ``reg_race``                            yes
 Side effects of a write seen by the read beside it            4.1        ``reg_race``                            yes
 Write taken only after the response before it                 4.1        ``reg_port``                            added
@@ -1306,7 +1323,8 @@ Read beside a write held while BREADY is low                  4.1        ``reg_p
 Reset value of every register                                 4.2, 10    ``reset_phases``                        yes
 Unused bits read as zero and are ignored                      4.2        ``reg_map``                             yes
 SQ_SIZE write clears SQ_HEAD and SQ_TAIL                      4.2        ``ring_regs``, ``reg_race``             yes
-CQ_SIZE write clears CQ_HEAD and CQ_TAIL, phase 1             4.2        ``reg_race``, ``soak``                  yes
+CQ_SIZE write clears CQ_HEAD and CQ_TAIL, phase 1             4.2        ``reg_race``, ``soak``,                 yes
+                                                                         ``cq_phase``
 SQ_TAIL and CQ_HEAD at or above the size refused              4.2        ``reject``, ``reg_map``                 yes
 SQ_TAIL and CQ_HEAD refused while their ring size is 0        4.2        ``ring_unset``                          traced
 No AXI traffic while enabled with rings of size 0             4.2, 5.1   ``ring_unset``                          traced
@@ -1420,10 +1438,11 @@ The requirement trace of section 5.3 added 20 rules and checked a 21st, the read
 unit testbench. A later pass over the ordering rules added two rules, the ring order of completion writes and their
 place after the chunk's result writes, and checked two more. The completion write ahead of result writes had been
 left to ``dma``, and the snapshot of a dispatch beside a COMMIT was claimed for ``random``, which writes COMMIT only
-while no chunk is in flight. A pass over the clean point, the context table and the dispatch bounds added three
-rules, the advance of CQ_TAIL at the completion response, the bound of RobDepth chunks ahead of their completions
-and the reference count up to RobDepth, and checked three more in part. These 28 rules are marked traced, each
-checked by a test written for it.
+while no chunk is in flight. A pass over the clean point, the context table, the dispatch bounds and the ring
+registers added three rules, the advance of CQ_TAIL at the completion response, the bound of RobDepth chunks ahead
+of their completions and the reference count up to RobDepth. These 28 rules are marked traced, each checked by a
+test written for it. The same pass listed the refusal of a ring that would end above 2^40, which ``area_top`` had
+checked in part, and completed the checks of five rules marked yes, given in section 5.3.
 
 5.2 Decoder Lanes Specification
 -------------------------------
@@ -1522,6 +1541,11 @@ left to the ``cmd`` testbench and the cgn_mtab proof.
 Sample area end against 2^40. ``area_top`` moved it by       6.1        ``desc_bounds``
 whole beats, and ``random`` set reserved bytes, flags and
 high address bits at random.
+Ring register writes against 2^40. ``area_top`` checked      4.1        ``ring_fit``
+BASE_LO and SIZE of a two-entry ring, and no test BASE_HI.
+Phase 1 after a CQ_SIZE write. The rewrites of ``soak`` and  4.2, 5.2   ``cq_phase``
+``reg_race`` came after an even number of wraps, so the
+phase was already 1, and no test moved CQ_BASE on phase 0.
 ============================================================  =========  ======================================
 
 The rules that are still checked in part or not at all are given in the following table.

@@ -322,6 +322,7 @@ class cgn_tb_env;
       "refs_full":   test_refs_full();
       "desc_bounds": test_desc_bounds();
       "ring_fit":    test_ring_fit();
+      "cq_phase":    test_cq_phase();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();

@@ -20,7 +20,7 @@ hold_area_t hold_refused[$];
 // STATUS.IDLE clear in every read over the span
 task automatic hold_expect_busy(int unsigned span, string when);
   logic     [31:0] data;
-  longint unsigned limit = vif.cycle + span;
+  longint unsigned limit = vif.cycle + 64'(span);
   int unsigned     reads = 0;
   int unsigned     idle  = 0;
   while (vif.cycle < limit) begin
@@ -71,12 +71,20 @@ task automatic hold_wait_entry(longint unsigned timeout, string what);
   tb_check(hold_entry_written(), $sformatf("no completion at ring index %0d %s", host.cq_head, what));
 endtask
 
+// The host can read an entry before its write response, so each phase waits for the responses
+// before it holds one.
+task automatic hold_settle();
+  longint unsigned limit = vif.cycle + 20000;
+  while (!dram.idle() && vif.cycle < limit) @(posedge vif.clk_i);
+  tb_check(dram.idle(), "AXI transactions outstanding 20,000 cycles after the drain");
+endtask
+
 // Bursts of any ID that reached a refused ring placement
 function int unsigned hold_refused_bursts();
   int unsigned hits = 0;
   foreach (dram.ax_log[i]) begin
     longint unsigned first = dram.ax_log[i].addr;
-    longint unsigned last  = first + 64'(32 * (dram.ax_log[i].len + 1));
+    longint unsigned last  = first + 64'd32 * (64'(dram.ax_log[i].len) + 64'd1);
     foreach (hold_refused[r]) begin
       if (first < hold_refused[r].hi && last > hold_refused[r].lo) hits++;
     end
@@ -100,6 +108,7 @@ task automatic test_idle_held();
   bring_up(0, 0, seed);
   submit_simple(make_desc(0, $urandom_range(300, 40), 0));
   drain();
+  hold_settle();
   hold_refused.delete();
   dram.ax_log.delete();
   dram.log_enable = 1;
@@ -122,6 +131,7 @@ task automatic test_idle_held();
   wait_idle();
   host.enable(1);
   drain();
+  hold_settle();
 
   // Completion write response outstanding
   host.wr(RegEvents, 32'h3F);
@@ -129,7 +139,8 @@ task automatic test_idle_held();
   submit(make_desc(0, $urandom_range(300, 40), 0), chunk);
   limit = vif.cycle + 400000;
   while (dram.b_q[AxiIdCpl].size() == 0 && vif.cycle < limit) @(posedge vif.clk_i);
-  tb_check(dram.b_q[AxiIdCpl].size() > 0, "completion write not received while its response is held");
+  tb_check(dram.b_q[AxiIdCpl].size() > 0 && dram.b_q[AxiIdCpl][0].addr == host.cq_base + 64'(32 * host.cq_head),
+           "completion write at CQ_HEAD not received while its response is held");
   host.enable(0);
   host.wait_cycles(200);
   hold_expect_busy(HoldSpan, "with a completion write response outstanding");
@@ -161,7 +172,7 @@ task automatic test_idle_held();
     int unsigned beats = 0;
     foreach (dram.ax_log[i]) begin
       if (dram.ax_log[i].write && dram.ax_log[i].addr >= second.desc.result_addr &&
-          dram.ax_log[i].addr < second.desc.result_addr + ResultAreaBytes) begin
+          dram.ax_log[i].addr < second.desc.result_addr + 64'(ResultAreaBytes)) begin
         beats++;
       end
     end
@@ -180,6 +191,7 @@ task automatic test_idle_held();
   hold_ring_refused("with a PARAM completion waiting for ring room");
   drain();
   wait_idle();
+  hold_settle();
 
   // Reads of an aborted LOAD outstanding
   if (!build_net(1, 0, seed + 1)) begin
@@ -232,6 +244,7 @@ task automatic test_refs_full();
 
   start(32, 32);
   bring_up(0, 0, seed);
+  hold_settle();
   host.wr(RegEvents, 32'h3F);
   dram.b_hold_until[AxiIdCpl] = '1;
   for (int unsigned i = 0; i < depth + 2; i++) begin
@@ -244,10 +257,10 @@ task automatic test_refs_full();
   do begin
     host.wait_cycles(500);
     host.rd(RegSqHead, head);
-  end while (head[15:0] < depth && vif.cycle < limit);
+  end while (32'(head[15:0]) < depth && vif.cycle < limit);
   host.wait_cycles(20000);
   host.rd(RegSqHead, head);
-  tb_check(head[15:0] == depth, $sformatf(
+  tb_check(32'(head[15:0]) == depth, $sformatf(
            "SQ_HEAD %0d with the first completion response held and %0d contexts, expected %0d",
            head[15:0], depth, depth));
   tb_check(dram.b_q[AxiIdCpl].size() == 1, $sformatf("%0d completion writes waiting for a response, expected 1",
@@ -336,10 +349,10 @@ task automatic test_desc_bounds();
 
   // Areas ending together at 2^40, result addresses off the grid and at 2^40
   desc = hold_desc(48, HoldTop - 96);
-  desc.result_addr = HoldTop - ResultAreaBytes;
+  desc.result_addr = HoldTop - 64'(ResultAreaBytes);
   descs.push_back(desc);
   desc = hold_desc(48, SampleBase + 64'h40_0000);
-  desc.result_addr = HoldTop - ResultAreaBytes + 2;
+  desc.result_addr = HoldTop - 64'(ResultAreaBytes) + 2;
   descs.push_back(desc);
   desc = hold_desc(48, SampleBase + 64'h40_0000);
   desc.result_addr = HoldTop;
@@ -463,5 +476,69 @@ task automatic test_ring_fit();
   for (int i = 0; i < 3; i++) submit_simple(make_desc(0, $urandom_range(300, 1), i % 5));
   drain();
   tb_check(dram.protocol_errors == 0, $sformatf("%0d AXI rule violations", dram.protocol_errors));
+  final_checks();
+endtask
+
+// -----------------------------------------------------------------------------
+// cq_phase
+// -----------------------------------------------------------------------------
+// Stale entries carry the phase that the coming pass must not be mistaken for.
+function void hold_fill_ring(longint unsigned base, int unsigned entries, int unsigned head, bit phase);
+  cgn_cpl_t cpl = '0;
+  for (int unsigned i = 0; i < entries; i++) begin
+    cpl.tag                 = 32'hDEAD_0000 + i;
+    cpl.flags[CplFlagPhase] = (i >= head) ? !phase : phase;
+    cgn_dram_write_beat(base + 64'(32 * i), cpl, '1);
+  end
+endfunction
+
+task automatic hold_run(int unsigned chunks);
+  for (int unsigned i = 0; i < chunks; i++) submit_simple(make_desc(0, $urandom_range(200, 1), int'(i % 5)));
+  drain();
+endtask
+
+task automatic hold_cq_size(int unsigned entries);
+  host.enable(0);
+  wait_idle();
+  hold_fill_ring(host.cq_base, entries, 0, 1);
+  host.wr(RegCqSize, entries);
+  host.expect_reg(RegCqTail, 0, 32'hFFFF, $sformatf("CQ_TAIL after CQ_SIZE %0d", entries));
+  host.expect_reg(RegCqHead, 0, 32'hFFFF, $sformatf("CQ_HEAD after CQ_SIZE %0d", entries));
+  host.cq_size  = entries;
+  host.cq_head  = 0;
+  host.cq_phase = 1;
+  host.enable(1);
+endtask
+
+task automatic test_cq_phase();
+  longint unsigned new_cq = CqBase + 64'h1_0000;
+  start(8, 2);
+  bring_up(0, 0, seed);
+
+  // Three completions on two entries leave the block on phase 0
+  hold_run(3);
+  tb_check(host.cq_head == 1 && host.cq_phase == 0, $sformatf(
+           "host at index %0d phase %0d after three completions on two entries", host.cq_head, host.cq_phase));
+
+  // CQ_SIZE rewritten with its own value, then with a new one, each on phase 0
+  hold_cq_size(2);
+  hold_run(3);
+  hold_cq_size(5);
+  hold_run(7);
+  tb_check(host.cq_head == 2 && host.cq_phase == 0, $sformatf(
+           "host at index %0d phase %0d after seven completions on five entries", host.cq_head, host.cq_phase));
+
+  // CQ_BASE moved on phase 0 keeps the index and the phase
+  host.enable(0);
+  wait_idle();
+  hold_fill_ring(new_cq, host.cq_size, host.cq_head, host.cq_phase);
+  host.wr(RegCqBaseLo, new_cq[31:0]);
+  host.wr(RegCqBaseHi, 32'(new_cq[39:32]));
+  host.expect_reg(RegCqTail, host.cq_head, 32'hFFFF, "CQ_TAIL after a CQ_BASE move on phase 0");
+  host.cq_base = new_cq;
+  host.enable(1);
+  hold_run(6);
+  tb_check(host.cq_head == 3 && host.cq_phase == 1, $sformatf(
+           "host at index %0d phase %0d after six completions on the moved ring", host.cq_head, host.cq_phase));
   final_checks();
 endtask
