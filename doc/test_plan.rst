@@ -1667,6 +1667,13 @@ Test                Result  Finding
                             result address was raised in the cycle after it was taken.
 ``commit_race``     pass    186 checks, 17 trials with the boundary between offsets 0 and 1. In 14 to 16 trials
                             the two widths give different bases, so a mixed snapshot would have failed.
+``idle_held``       pass    120 checks. Each phase waits for the port to be quiet before it holds a response or
+                            a read, because the host can read an entry before its write response.
+``refs_full``       pass    139 checks. SQ_HEAD stopped at 16 with 16 references on slot 0, and the references
+                            fell by one at each released completion response.
+``desc_bounds``     pass    112 checks, 35 descriptors of which 11 ran OK.
+``ring_fit``        pass    84 checks.
+``cq_phase``        pass    85 checks, 19 chunks.
 ==================  ======  ====================================================================================
 
 The NumPy checks of section 2.4 were run on the seed-1 dumps of the five new tests alone, with ``check_conv.py`` and
@@ -1676,3 +1683,8 @@ sample patterns 1 (all equal), 2 (two values) and 3 (full scale), whose logits s
 -2.22, -0.83, -0.012, 0, 0.30 and 0.73 nats. Each of them matched the C++ model bit for bit, so they belong with the
 float64 misses of ``numpy_beam`` (section 2.4) rather than with the RTL, and the next ``make test`` counts them in
 its figure.
+
+The five tests of the last pass were run in the same way. All 481 convolution checks of their seed-1 dumps passed,
+and the float64 search gave the same bases for 57 of the 67 chunks that reached a lane. The 10 misses are all kind 0
+chunks at width 8, with margins of 0 (four chunks), 1.7e-9, -0.012, -0.15 (two chunks), -2.12 and -2.52 nats, and
+each of them matched the C++ model bit for bit.
