@@ -323,6 +323,7 @@ class cgn_tb_env;
       "desc_bounds": test_desc_bounds();
       "ring_fit":    test_ring_fit();
       "cq_phase":    test_cq_phase();
+      "fetch_stop":  test_fetch_stop();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();

@@ -542,3 +542,41 @@ task automatic test_cq_phase();
            "host at index %0d phase %0d after six completions on the moved ring", host.cq_head, host.cq_phase));
   final_checks();
 endtask
+
+// -----------------------------------------------------------------------------
+// fetch_stop
+// -----------------------------------------------------------------------------
+// Doorbells rung with ENABLE clear at a clean point start no descriptor read.
+task automatic hold_disabled_doorbells(int unsigned chunks, int unsigned span, string when);
+  logic     [31:0] head;
+  longint unsigned since;
+  host.enable(0);
+  wait_idle();
+  hold_settle();
+  host.rd(RegSqHead, head);
+  since = vif.cycle;
+  for (int unsigned i = 0; i < chunks; i++) submit_simple(make_desc(0, $urandom_range(300, 1), int'(i % 5)));
+  host.wait_cycles(span);
+  tb_check(spec_bursts(AxiIdDesc, 0, since) == 0, $sformatf("%0d descriptor reads with ENABLE clear %s",
+                                                           spec_bursts(AxiIdDesc, 0, since), when));
+  host.expect_reg(RegSqHead, head, 32'hFFFF, {"SQ_HEAD with ENABLE clear ", when});
+  host.expect_reg(RegStatus, 32'h1, 32'h3, {"STATUS with ENABLE clear and entries posted ", when});
+  host.enable(1);
+  drain();
+endtask
+
+task automatic test_fetch_stop();
+  start(8, 8);
+  bring_up(0, 0, seed);
+  dram.ax_log.delete();
+  dram.log_enable = 1;
+  submit_simple(make_desc(0, $urandom_range(300, 1), 0));
+  drain();
+
+  // One doorbell, a ring filled across its end, then a long wait
+  hold_disabled_doorbells(1, 5000, "after one doorbell");
+  hold_disabled_doorbells(host.sq_size - 1, 5000, "with the ring full across its end");
+  hold_disabled_doorbells(3, 20000, "over 20,000 cycles");
+  dram.log_enable = 0;
+  final_checks();
+endtask
