@@ -185,6 +185,8 @@ Test                    Build            Scope
                                          ring, at 2^40 and one beat past it, up to 32,768 entries
 ``cq_phase``            small            CQ_SIZE written while the block is on phase 0, and CQ_BASE moved on
                                          phase 0
+``fetch_stop``          small            Doorbells rung with ENABLE clear at a clean point start no descriptor
+                                         read
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -579,6 +581,10 @@ Test                  Stimulus and expected result
                       carry phase 1, with CQ_TAIL and CQ_HEAD read as 0. Last, CQ_BASE is moved on phase 0 and
                       the completions must go on at the same index with phase 0 and toggle at the wrap. The
                       ring entries not yet written hold the phase that would be mistaken for a new entry.
+``fetch_stop``        With ENABLE clear and STATUS.IDLE set, one descriptor is posted, then seven that fill a
+                      ring of eight entries across its end, then three. For 5,000 cycles (20,000 for the last)
+                      no descriptor read may start, SQ_HEAD must not move and STATUS must read IDLE without
+                      HALTED. Each group must then run once ENABLE is set.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -1331,7 +1337,8 @@ No AXI traffic while enabled with rings of size 0             4.2, 5.1   ``ring_
 LOAD reads the image once, SLOT_MODEL bits 4:0 dropped        4.2, 7.2   ``reverify``                            traced
 SLOT_CMD_RESULT bit 31 set while a command is pending         4.2        ``cmd_pending``                         traced
 COMMIT makes the staged values active                         4.2        ``reject``, ``soak``                    yes
-Clearing ENABLE stops fetch and dispatch                      4.3        ``stale_fetch``, ``soak``               yes
+Clearing ENABLE stops fetch and dispatch                      4.3        ``stale_fetch``, ``soak``,              yes
+                                                                         ``fetch_stop``
 Dispatched chunks complete after ENABLE is cleared            4.3        ``retire_queued``                       yes
 STATUS.IDLE only with nothing in flight                       4.3        ``soak``, ``ring_regs``,                yes
                                                                          ``idle_held``
@@ -1442,7 +1449,7 @@ while no chunk is in flight. A pass over the clean point, the context table, the
 registers added three rules, the advance of CQ_TAIL at the completion response, the bound of RobDepth chunks ahead
 of their completions and the reference count up to RobDepth. These 28 rules are marked traced, each checked by a
 test written for it. The same pass listed the refusal of a ring that would end above 2^40, which ``area_top`` had
-checked in part, and completed the checks of five rules marked yes, given in section 5.3.
+checked in part, and completed the checks of six rules marked yes, given in section 5.3.
 
 5.2 Decoder Lanes Specification
 -------------------------------
@@ -1546,6 +1553,9 @@ BASE_LO and SIZE of a two-entry ring, and no test BASE_HI.
 Phase 1 after a CQ_SIZE write. The rewrites of ``soak`` and  4.2, 5.2   ``cq_phase``
 ``reg_race`` came after an even number of wraps, so the
 phase was already 1, and no test moved CQ_BASE on phase 0.
+No descriptor read with ENABLE clear. ``stale_fetch`` and     4.3        ``fetch_stop``
+``soak`` read SQ_HEAD only, and ``halt_busy`` watched the
+port only while halted.
 ============================================================  =========  ======================================
 
 The rules that are still checked in part or not at all are given in the following table.
@@ -1674,6 +1684,7 @@ Test                Result  Finding
 ``desc_bounds``     pass    112 checks, 35 descriptors of which 11 ran OK.
 ``ring_fit``        pass    84 checks.
 ``cq_phase``        pass    85 checks, 19 chunks.
+``fetch_stop``      pass    75 checks, no descriptor read in 30,000 cycles with ENABLE clear.
 ==================  ======  ====================================================================================
 
 The NumPy checks of section 2.4 were run on the seed-1 dumps of the five new tests alone, with ``check_conv.py`` and
@@ -1684,7 +1695,8 @@ sample patterns 1 (all equal), 2 (two values) and 3 (full scale), whose logits s
 float64 misses of ``numpy_beam`` (section 2.4) rather than with the RTL, and the next ``make test`` counts them in
 its figure.
 
-The five tests of the last pass were run in the same way. All 481 convolution checks of their seed-1 dumps passed,
-and the float64 search gave the same bases for 57 of the 67 chunks that reached a lane. The 10 misses are all kind 0
-chunks at width 8, with margins of 0 (four chunks), 1.7e-9, -0.012, -0.15 (two chunks), -2.12 and -2.52 nats, and
-each of them matched the C++ model bit for bit.
+The six tests of the last pass were run in the same way. All 565 convolution checks of their seed-1 dumps passed,
+and the float64 search gave the same bases for 67 of the 79 chunks that reached a lane. The 12 misses are all kind 0
+chunks at width 8, with margins of 0 (five chunks), 1.7e-9, -0.012, -0.15 (two chunks), -0.41, -2.12 and -2.52
+nats, so in all but one the lane found a prefix at least as likely, and each of them matched the C++ model bit for
+bit.
