@@ -324,6 +324,7 @@ class cgn_tb_env;
       "ring_fit":    test_ring_fit();
       "cq_phase":    test_cq_phase();
       "fetch_stop":  test_fetch_stop();
+      "halt_desc":   test_halt_desc();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();

@@ -580,3 +580,103 @@ task automatic test_fetch_stop();
   dram.log_enable = 0;
   final_checks();
 endtask
+
+// -----------------------------------------------------------------------------
+// halt_desc
+// -----------------------------------------------------------------------------
+// A descriptor read waiting at AR when a completion write fails returns an error on its first
+// entry. The DESC completion of that entry must wait for the end of the halt and take its place.
+task automatic hold_halt_desc(logic [1:0] resp);
+  cgn_tb_chunk     first;
+  cgn_tb_chunk     failing;
+  cgn_tb_chunk     behind;
+  cgn_tb_chunk     chunk;
+  cgn_desc_t       desc;
+  int unsigned     fail_index;
+  int unsigned     held_entry;
+  longint unsigned limit;
+  longint unsigned logged;
+  longint unsigned released;
+  bit              waiting;
+  string           what = (resp == AxiRespSlverr) ? "SLVERR" : "DECERR";
+
+  hold_settle();
+  fail_index = host.cq_head;
+  dram.add_error(host.cq_base + 64'(32 * fail_index), 32, 0, 1, AxiRespDecerr, 1);
+  dram.ax_log.delete();
+  dram.log_enable = 1;
+  logged = vif.cycle;
+
+  // First chunk runs up to its result writes, whose responses are held
+  dram.b_hold_until[AxiIdResult0] = '1;
+  dram.b_hold_until[AxiIdResult1] = '1;
+  submit(make_desc(0, 400, 0), first);
+  limit = vif.cycle + 2000000;
+  while (spec_bursts(AxiIdResult0, 1, logged) + spec_bursts(AxiIdResult1, 1, logged) == 0 &&
+         vif.cycle < limit) begin
+    host.wait_cycles(16);
+  end
+  tb_check(vif.cycle < limit, {what, ": first chunk issued no result write"});
+
+  // Two entries behind one doorbell with AR held low, the first of them failing
+  dram.stall_left[cgn_tb_dram::StallAr] = 50_000_000;
+  held_entry = host.sq_tail;
+  desc       = make_desc(0, 150, 0);
+  failing    = sb.add(desc, beam, mad_floor, vif.cycle);
+  audit_force(failing, StatusDesc);
+  cgn_dram_write_beat(host.sq_base + 64'(32 * host.sq_tail), desc, '1);
+  host.sq_tail = (host.sq_tail + 1) % host.sq_size;
+  desc   = make_desc(0, 180, 4);
+  behind = sb.add(desc, beam, mad_floor, vif.cycle);
+  cgn_dram_write_beat(host.sq_base + 64'(32 * host.sq_tail), desc, '1);
+  host.sq_tail = (host.sq_tail + 1) % host.sq_size;
+  dram.add_error(host.sq_base + 64'(32 * held_entry), 32, 1, 0, resp, 1);
+  host.wr(RegSqTail, host.sq_tail);
+  waiting = 0;
+  limit   = vif.cycle + 4000;
+  while (!waiting && vif.cycle < limit) begin
+    @(posedge vif.clk_i);
+    waiting = dram.ar_held && dram.ar_prev.id == axi_id_t'(AxiIdDesc) &&
+              longint'(dram.ar_prev.addr) == host.sq_base + 64'(32 * held_entry);
+  end
+  tb_check(waiting, {what, ": no descriptor read waiting at AR for the failing entry"});
+
+  // Completion write fails while the read waits
+  dram.b_hold_until[AxiIdResult0] = 0;
+  dram.b_hold_until[AxiIdResult1] = 0;
+  spec_wait_status(1, 1, 400000, {what, ": after the failed completion write"});
+  host.expect_reg(RegCqErrIndex, fail_index, 32'hFFFF, {what, ": CQ_ERR_INDEX at the halt"});
+
+  // The waiting read is issued and fails, and nothing more is written while halted
+  dram.stall_left[cgn_tb_dram::StallAr] = 0;
+  released = vif.cycle;
+  host.wait_cycles(8000);
+  tb_check(dram.errors_armed() == 0, {what, ": the failing descriptor read was not issued during the halt"});
+  tb_check(spec_bursts(AxiIdCpl, 1, logged) == 1, $sformatf(
+           "%s: %0d completion writes up to 8,000 cycles after the held read was released, expected the failed one only",
+           what, spec_bursts(AxiIdCpl, 1, logged)));
+  tb_check(audit_sample_reads(behind.desc) == 0, {what, ": entry behind the failing one dispatched while halted"});
+  host.expect_reg(RegSqHead, held_entry, 32'hFFFF, {what, ": SQ_HEAD while halted"});
+  host.expect_reg(RegStatus, 32'h2, 32'h3, {what, ": STATUS.HALTED without IDLE after the failed read"});
+
+  // The halt ends, the failed completion is written again, then DESC and the chunk behind it
+  host.enable(0);
+  host.enable(1);
+  drain();
+  tb_check(audit_sample_reads(behind.desc) > 0, {what, ": entry behind the failing one never dispatched"});
+  tb_check(audit_sample_reads(failing.desc) == 0, {what, ": samples read for the failing entry"});
+  submit(make_desc(0, 90, 2), chunk);
+  drain();
+  dram.log_enable = 0;
+  dram.clear_errors();
+endtask
+
+task automatic test_halt_desc();
+  start(16, 16);
+  bring_up(0, 0, seed);
+  for (int i = 0; i < 2; i++) submit_simple(make_desc(0, $urandom_range(300, 50), 0));
+  drain();
+  hold_halt_desc(AxiRespSlverr);
+  hold_halt_desc(AxiRespDecerr);
+  final_checks();
+endtask
