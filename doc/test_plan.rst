@@ -187,6 +187,8 @@ Test                    Build            Scope
                                          phase 0
 ``fetch_stop``          small            Doorbells rung with ENABLE clear at a clean point start no descriptor
                                          read
+``halt_desc``           small            A descriptor read waiting at AR when a completion write fails, with an
+                                         error on its first entry
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -585,6 +587,12 @@ Test                  Stimulus and expected result
                       ring of eight entries across its end, then three. For 5,000 cycles (20,000 for the last)
                       no descriptor read may start, SQ_HEAD must not move and STATUS must read IDLE without
                       HALTED. Each group must then run once ENABLE is set.
+``halt_desc``         As in ``halt_fetch``, a read of two entries behind one doorbell waits at AR when the
+                      completion write of the chunk ahead fails with DECERR, and the first entry's beat then
+                      returns SLVERR, or DECERR in the second round. While halted the read must be issued,
+                      and no completion may be written, the entry behind must not be dispatched and SQ_HEAD
+                      must not move. After ENABLE goes from 0 to 1 the failed completion is written again,
+                      the DESC completion must follow at the next index, and the entry behind must run OK.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -1349,7 +1357,7 @@ ENABLE written 1 while set keeps the halt                     4.3        ``err_t
 Halt with ENABLE already clear, left by one write             4.3        ``halt_busy``                           added
 Slot commands, COMMIT and doorbells while halted              4.3, 6.1   ``halt_busy``                           added
 IDLE clear, ring writes refused while a LOAD or VERIFY runs   4.1, 4.3   ``ring_unset``                          traced
-Descriptor read waiting at a halt issued, entry held          4.3        ``halt_fetch``                          traced
+Descriptor read waiting at a halt issued, entry held          4.3        ``halt_fetch``, ``halt_desc``           traced
 STATUS.IDLE clear while halted                                4.3        ``halt_fetch``                          traced
 CQ_ERR_INDEX kept after the halt ends                         4.3        ``halt_fetch``                          traced
 Each flag set by its event and cleared by W1C                 4.4        ``event_mask``                          yes
@@ -1385,7 +1393,8 @@ Failing chunk takes no reference, reads no samples            6.1        ``halt_
                                                                          ``sq_rewind``
 Snapshot at dispatch, changes reach later chunks              6.1, 11    ``soak``, ``stale_fetch``               yes
 COMMIT beside a dispatch, the earlier values taken            6.1, 11    ``commit_race``                         traced
-Descriptor read error gives DESC at that position             6.2        ``err_timing``, ``err_matrix``          yes
+Descriptor read error gives DESC at that position             6.2        ``err_timing``, ``err_matrix``,         yes
+                                                                         ``halt_desc``
 SLVERR and DECERR on every chunk transfer give BUS            6.2        ``bus_error``, ``err_timing``,          added
                                                                          ``err_matrix``
 No result write after an error response                       6.2        ``err_timing``, ``err_matrix``          yes
@@ -1449,7 +1458,7 @@ while no chunk is in flight. A pass over the clean point, the context table, the
 registers added three rules, the advance of CQ_TAIL at the completion response, the bound of RobDepth chunks ahead
 of their completions and the reference count up to RobDepth. These 28 rules are marked traced, each checked by a
 test written for it. The same pass listed the refusal of a ring that would end above 2^40, which ``area_top`` had
-checked in part, and completed the checks of six rules marked yes, given in section 5.3.
+checked in part, and completed the checks of seven rules, given in section 5.3.
 
 5.2 Decoder Lanes Specification
 -------------------------------
@@ -1556,6 +1565,8 @@ phase was already 1, and no test moved CQ_BASE on phase 0.
 No descriptor read with ENABLE clear. ``stale_fetch`` and     4.3        ``fetch_stop``
 ``soak`` read SQ_HEAD only, and ``halt_busy`` watched the
 port only while halted.
+DESC completion of a read that fails during a halt.           4.3, 6.2   ``halt_desc``
+``halt_fetch`` held only good descriptors.
 ============================================================  =========  ======================================
 
 The rules that are still checked in part or not at all are given in the following table.
@@ -1685,6 +1696,8 @@ Test                Result  Finding
 ``ring_fit``        pass    84 checks.
 ``cq_phase``        pass    85 checks, 19 chunks.
 ``fetch_stop``      pass    75 checks, no descriptor read in 30,000 cycles with ENABLE clear.
+``halt_desc``       pass    81 checks. Both DESC completions were written after the retried one, at the next
+                            index.
 ==================  ======  ====================================================================================
 
 The NumPy checks of section 2.4 were run on the seed-1 dumps of the five new tests alone, with ``check_conv.py`` and
@@ -1695,8 +1708,8 @@ sample patterns 1 (all equal), 2 (two values) and 3 (full scale), whose logits s
 float64 misses of ``numpy_beam`` (section 2.4) rather than with the RTL, and the next ``make test`` counts them in
 its figure.
 
-The six tests of the last pass were run in the same way. All 565 convolution checks of their seed-1 dumps passed,
-and the float64 search gave the same bases for 67 of the 79 chunks that reached a lane. The 12 misses are all kind 0
-chunks at width 8, with margins of 0 (five chunks), 1.7e-9, -0.012, -0.15 (two chunks), -0.41, -2.12 and -2.52
-nats, so in all but one the lane found a prefix at least as likely, and each of them matched the C++ model bit for
-bit.
+The seven tests of the last pass were run in the same way. All 607 convolution checks of their seed-1 dumps passed,
+and the float64 search gave the same bases for 72 of the 85 chunks that reached a lane. The 13 misses are all kind 0
+chunks at width 8, with margins of 0 (five chunks), 1.7e-9, 1.4e-8, -0.012, -0.15 (two chunks), -0.41, -2.12 and
+-2.52 nats, so the two positive margins lie within the rounding of the log-add tables, and each chunk matched the
+C++ model bit for bit.
