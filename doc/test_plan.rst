@@ -1546,20 +1546,20 @@ a result write waiting beside a due completion.
 COMMIT in the cycle of a dispatch. ``random`` writes COMMIT   6.1, 11    ``commit_race``
 only between drained batches, and ``cp_reg_commit`` covers
 any COMMIT.
-STATUS.IDLE with one kind of work left. ``soak`` read it only  4.1, 4.3   ``idle_held``
-at random moments, and ``ring_regs`` only with chunks
+STATUS.IDLE with one kind of work left. ``soak`` read it      4.1, 4.3   ``idle_held``
+only at random moments, and ``ring_regs`` only with chunks
 running.
 CQ_TAIL against the completion write's response. No test      5.2        ``idle_held``, ``refs_full``
 read CQ_TAIL while a completion response was held.
 References and the context table at RobDepth. ``soak``        3, 7.1     ``refs_full``
 spread its full table over three slots, and the bound was
 left to the ``cmd`` testbench and the cgn_mtab proof.
-Sample area end against 2^40. ``area_top`` moved it by       6.1        ``desc_bounds``
+Sample area end against 2^40. ``area_top`` moved it by        6.1        ``desc_bounds``
 whole beats, and ``random`` set reserved bytes, flags and
 high address bits at random.
-Ring register writes against 2^40. ``area_top`` checked      4.1        ``ring_fit``
+Ring register writes against 2^40. ``area_top`` checked       4.1        ``ring_fit``
 BASE_LO and SIZE of a two-entry ring, and no test BASE_HI.
-Phase 1 after a CQ_SIZE write. The rewrites of ``soak`` and  4.2, 5.2   ``cq_phase``
+Phase 1 after a CQ_SIZE write. The rewrites of ``soak`` and   4.2, 5.2   ``cq_phase``
 ``reg_race`` came after an even number of wraps, so the
 phase was already 1, and no test moved CQ_BASE on phase 0.
 No descriptor read with ENABLE clear. ``stale_fetch`` and     4.3        ``fetch_stop``
