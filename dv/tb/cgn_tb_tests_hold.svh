@@ -1,6 +1,6 @@
 // =============================================================================
 // cgn_tb_tests_hold.svh
-// Clean point, full context table and descriptor bounds
+// Clean point, context table, ring and descriptor rules
 // =============================================================================
 
 localparam longint unsigned HoldTop  = 64'h100_0000_0000;
