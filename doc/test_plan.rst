@@ -174,6 +174,21 @@ Test                    Build            Scope
                                          out of order
 ``cpl_first``           small            A completion write and result writes waiting for AW together
 ``commit_race``         small            COMMIT swept across the dispatch of a chunk one cycle at a time
+``idle_held``           small            STATUS.IDLE and ring writes with only a descriptor read, a completion
+                                         write response, ring room or the reads of an aborted LOAD
+                                         outstanding
+``refs_full``           small            Every context holding a reference on one slot, RETIRE, and the
+                                         references released one completion response at a time
+``desc_bounds``         small            Sample areas ending to the byte at 2^40, each reserved byte, flag and
+                                         high address bit, and the order of the dispatch checks
+``ring_fit``            small            Ring register writes checked against the other two registers of their
+                                         ring, at 2^40 and one beat past it, up to 32,768 entries
+``cq_phase``            small            CQ_SIZE written while the block is on phase 0, and CQ_BASE moved on
+                                         phase 0
+``fetch_stop``          small            Doorbells rung with ENABLE clear at a clean point start no descriptor
+                                         read
+``halt_desc``           small            A descriptor read waiting at AR when a completion write fails, with an
+                                         error on its first entry
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -532,6 +547,52 @@ Test                  Stimulus and expected result
                       A dispatch in or before the cycle in which the port took the COMMIT must use the earlier
                       values, and the earlier and committed values must each be found at adjacent offsets on
                       one side of a single boundary.
+``idle_held``         ENABLE is cleared while exactly one kind of work is left: a descriptor read whose data
+                      the DRAM model holds, a completion write whose response it holds, an OK and a PARAM
+                      completion waiting for room in a ring of two entries, and the reads of a LOAD aborted
+                      by ERASE. STATUS.IDLE must read clear in every read over 3,000 cycles, and writes of
+                      SQ_SIZE, SQ_BASE_LO, CQ_SIZE and CQ_BASE_HI must give SLVERR and leave every ring
+                      register, SQ_TAIL and CQ_HEAD as they were. SQ_HEAD must not move when the held
+                      descriptor arrives. With the completion response held, CQ_TAIL must not advance and
+                      COMPLETION must stay clear, and both must follow the response. The aborted LOAD leaves
+                      the slot EMPTY with load result running until its reads return and then ABORTED. Last,
+                      the rings are moved at the clean point and chunks run on them, and no burst may reach
+                      a refused ring placement.
+``refs_full``         RobDepth + 2 chunks of 16 to 64 samples are posted on slot 0 while the first completion
+                      response is held. SQ_HEAD must stop at RobDepth, and slot 0 must hold RobDepth
+                      references. Slot 0 is retired, and the responses are released one at a time. After k
+                      of them the slot must read RETIRING with RobDepth - k references and SLOT_EMPTY clear,
+                      CQ_TAIL must read k, and after the last the slot must read EMPTY with SLOT_EMPTY set.
+                      The two chunks behind the full context table complete with SLOT.
+``desc_bounds``       Sample areas start 1 to 7 beats below 2^40 with counts that end them exactly at 2^40,
+                      2 or 30 bytes below it, or 2 bytes past it, which must give PARAM. Sample and result
+                      areas end together at 2^40. Addresses with bit 39 set run, and addresses with bit 40,
+                      41 or 63 set, off the grid by 1 or 16 bytes, or a result address of 2^40, give PARAM.
+                      The top bit of each reserved byte and of the flags gives PARAM. A sample area past 2^40
+                      on a retired slot and set flags on slot 200 give PARAM, and a count above MaxSamples on
+                      an EMPTY slot gives PARAM, while a count above the slot's limit on a retired slot gives
+                      SLOT.
+``ring_fit``          At a clean point each ring is taken through rings of 4, 3 and 32,768 entries ending at
+                      2^40. BASE_HI, SIZE and BASE_LO writes that would end a ring one beat past 2^40 must give
+                      SLVERR and leave the ring as it was, while the same values are taken where the other two
+                      registers let the ring fit. Chunks then run on both rings of three entries ending at
+                      2^40, and again after the rings are moved back by the order of section 4.1 of the
+                      Interface Specification.
+``cq_phase``          Three completions on a ring of two entries leave the block on phase 0. CQ_SIZE is then
+                      written with its own value and later with 5, each on phase 0, and the next entries must
+                      carry phase 1, with CQ_TAIL and CQ_HEAD read as 0. Last, CQ_BASE is moved on phase 0 and
+                      the completions must go on at the same index with phase 0 and toggle at the wrap. The
+                      ring entries not yet written hold the phase that would be mistaken for a new entry.
+``fetch_stop``        With ENABLE clear and STATUS.IDLE set, one descriptor is posted, then seven that fill a
+                      ring of eight entries across its end, then three. For 5,000 cycles (20,000 for the last)
+                      no descriptor read may start, SQ_HEAD must not move and STATUS must read IDLE without
+                      HALTED. Each group must then run once ENABLE is set.
+``halt_desc``         As in ``halt_fetch``, a read of two entries behind one doorbell waits at AR when the
+                      completion write of the chunk ahead fails with DECERR, and the first entry's beat then
+                      returns SLVERR, or DECERR in the second round. While halted the read must be issued,
+                      and no completion may be written, the entry behind must not be dispatched and SQ_HEAD
+                      must not move. After ENABLE goes from 0 to 1 the failed completion is written again,
+                      the DESC completion must follow at the next index, and the entry behind must run OK.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -1292,8 +1353,10 @@ Write to a read-only register refused, no effect              4.1        ``reg_m
 Read of a write-only register gives OKAY and 0                4.1        ``reg_map``                             yes
 WSTRB other than 0xF refused, no effect                       4.1        ``reg_map``                             yes
 Field value out of range refused, no effect                   4.1, 4.2   ``reg_map``, ``reject``                 yes
-Ring registers written only at a clean point                  4.1        ``ring_regs``                           yes
-Refused ring write leaves chunks on their rings               4.1        ``ring_regs``                           yes
+Ring registers written only at a clean point                  4.1        ``ring_regs``, ``idle_held``            yes
+Refused ring write leaves chunks on their rings               4.1        ``ring_regs``, ``idle_held``            yes
+Ring write ending a ring above 2^40 refused, checked against  4.1        ``area_top``, ``ring_fit``              yes
+the other registers of its ring
 Read and write in one cycle, write first                      4.1, 11    ``reg_race``                            yes
 Side effects of a write seen by the read beside it            4.1        ``reg_race``                            yes
 Write taken only after the response before it                 4.1        ``reg_port``                            added
@@ -1301,16 +1364,19 @@ Read beside a write held while BREADY is low                  4.1        ``reg_p
 Reset value of every register                                 4.2, 10    ``reset_phases``                        yes
 Unused bits read as zero and are ignored                      4.2        ``reg_map``                             yes
 SQ_SIZE write clears SQ_HEAD and SQ_TAIL                      4.2        ``ring_regs``, ``reg_race``             yes
-CQ_SIZE write clears CQ_HEAD and CQ_TAIL, phase 1             4.2        ``reg_race``, ``soak``                  yes
+CQ_SIZE write clears CQ_HEAD and CQ_TAIL, phase 1             4.2        ``reg_race``, ``soak``,                 yes
+                                                                         ``cq_phase``
 SQ_TAIL and CQ_HEAD at or above the size refused              4.2        ``reject``, ``reg_map``                 yes
 SQ_TAIL and CQ_HEAD refused while their ring size is 0        4.2        ``ring_unset``                          traced
 No AXI traffic while enabled with rings of size 0             4.2, 5.1   ``ring_unset``                          traced
 LOAD reads the image once, SLOT_MODEL bits 4:0 dropped        4.2, 7.2   ``reverify``                            traced
 SLOT_CMD_RESULT bit 31 set while a command is pending         4.2        ``cmd_pending``                         traced
 COMMIT makes the staged values active                         4.2        ``reject``, ``soak``                    yes
-Clearing ENABLE stops fetch and dispatch                      4.3        ``stale_fetch``, ``soak``               yes
+Clearing ENABLE stops fetch and dispatch                      4.3        ``stale_fetch``, ``soak``,              yes
+                                                                         ``fetch_stop``
 Dispatched chunks complete after ENABLE is cleared            4.3        ``retire_queued``                       yes
-STATUS.IDLE only with nothing in flight                       4.3        ``soak``, ``ring_regs``                 yes
+STATUS.IDLE only with nothing in flight                       4.3        ``soak``, ``ring_regs``,                yes
+                                                                         ``idle_held``
 Failed completion write: HALTED, CQ_ERR_INDEX, FATAL          4.3, 6.2   ``cpl_error``, ``err_matrix``           yes
 No fetch, dispatch or completion while halted                 4.3        ``err_timing``, ``halt_busy``           yes
 ENABLE 0 to 1 clears HALTED, retries the same entry           4.3        ``cpl_error``, ``event_mask``           yes
@@ -1318,7 +1384,7 @@ ENABLE written 1 while set keeps the halt                     4.3        ``err_t
 Halt with ENABLE already clear, left by one write             4.3        ``halt_busy``                           added
 Slot commands, COMMIT and doorbells while halted              4.3, 6.1   ``halt_busy``                           added
 IDLE clear, ring writes refused while a LOAD or VERIFY runs   4.1, 4.3   ``ring_unset``                          traced
-Descriptor read waiting at a halt issued, entry held          4.3        ``halt_fetch``                          traced
+Descriptor read waiting at a halt issued, entry held          4.3        ``halt_fetch``, ``halt_desc``           traced
 STATUS.IDLE clear while halted                                4.3        ``halt_fetch``                          traced
 CQ_ERR_INDEX kept after the halt ends                         4.3        ``halt_fetch``                          traced
 Each flag set by its event and cleared by W1C                 4.4        ``event_mask``                          yes
@@ -1339,19 +1405,23 @@ Fetch only while enabled, not halted, with room               5.1        ``soak`
 SQ_HEAD advances at dispatch, entries below reusable          5.1        ``soak``                                yes
 SQ_TAIL moved back takes up to a lap of old entries           5.1        ``sq_rewind``                           added
 Completion at CQ_TAIL only while the ring has room            5.2        ``soak``                                yes
+CQ_TAIL advanced only by the completion write's response      5.2        ``idle_held``, ``refs_full``            traced
+At most RobDepth chunks dispatched ahead of their completion  3, 5.1     ``refs_full``                           traced
 Completions written in ring order                             1, 5.2     ``cpl_order``                           traced
 Completion written after its chunk's result writes            1          ``cpl_order``                           traced
 Phase 1 after CQ_SIZE, toggled at each wrap                   5.2        ``soak``                                yes
 Completion fields, zero reserved bytes                        5.2        every test (scoreboard)                 yes
 Contents of SLOT, PARAM, DESC and BUS completions             5.2        ``reject``, ``err_timing``              yes
 BUS entry keeps median, MAD, saturations and floor flag       5.2        ``bus_fields``                          traced
-Dispatch checks in order, the first failure decides           6.1        ``reject``, ``ring_place``              yes
+Dispatch checks in order, the first failure decides           6.1        ``reject``, ``ring_place``,             yes
+                                                                         ``desc_bounds``
 Failing chunk waits for its turn in ring order                6.1        ``reject``                              yes
 Failing chunk takes no reference, reads no samples            6.1        ``halt_busy``, ``err_matrix``,          added
                                                                          ``sq_rewind``
 Snapshot at dispatch, changes reach later chunks              6.1, 11    ``soak``, ``stale_fetch``               yes
 COMMIT beside a dispatch, the earlier values taken            6.1, 11    ``commit_race``                         traced
-Descriptor read error gives DESC at that position             6.2        ``err_timing``, ``err_matrix``          yes
+Descriptor read error gives DESC at that position             6.2        ``err_timing``, ``err_matrix``,         yes
+                                                                         ``halt_desc``
 SLVERR and DECERR on every chunk transfer give BUS            6.2        ``bus_error``, ``err_timing``,          added
                                                                          ``err_matrix``
 No result write after an error response                       6.2        ``err_timing``, ``err_matrix``          yes
@@ -1373,6 +1443,7 @@ ERASE of a running LOAD or VERIFY, BUSY until ABORTED         7.1        ``slot_
 Aborted LOAD or VERIFY reads one burst at most, none stale    7.1        ``abort_reload``, every test (DRAM      added
                                                                          model)
 RETIRE gives EMPTY when the references reach zero             7.1        ``retire_busy``, ``retire_queued``      yes
+References count to RobDepth, each released by its response   4.2, 7.1   ``refs_full``                           traced
 VERIFY rules, PROGRAM ahead of CRC                            7.3        ``mtab``, ``dw_stride_reject``          yes
 VERIFY that ends PROGRAM reads no weights                     7.3        ``abort_reload``, ``weight_bounds``     added
 Each program rule broken alone ends PROGRAM, no chunk runs    7.3        ``verify_rules``                        traced
@@ -1410,7 +1481,11 @@ The requirement trace of section 5.3 added 20 rules and checked a 21st, the read
 unit testbench. A later pass over the ordering rules added two rules, the ring order of completion writes and their
 place after the chunk's result writes, and checked two more. The completion write ahead of result writes had been
 left to ``dma``, and the snapshot of a dispatch beside a COMMIT was claimed for ``random``, which writes COMMIT only
-while no chunk is in flight. These 25 rules are marked traced, each checked by a test written for it.
+while no chunk is in flight. A pass over the clean point, the context table, the dispatch bounds and the ring
+registers added three rules, the advance of CQ_TAIL at the completion response, the bound of RobDepth chunks ahead
+of their completions and the reference count up to RobDepth. These 28 rules are marked traced, each checked by a
+test written for it. The same pass listed the refusal of a ring that would end above 2^40, which ``area_top`` had
+checked in part, and completed the checks of seven rules, given in section 5.3.
 
 5.2 Decoder Lanes Specification
 -------------------------------
@@ -1499,6 +1574,27 @@ a result write waiting beside a due completion.
 COMMIT in the cycle of a dispatch. ``random`` writes COMMIT   6.1, 11    ``commit_race``
 only between drained batches, and ``cp_reg_commit`` covers
 any COMMIT.
+STATUS.IDLE with one kind of work left. ``soak`` read it      4.1, 4.3   ``idle_held``
+only at random moments, and ``ring_regs`` only with chunks
+running.
+CQ_TAIL against the completion write's response. No test      5.2        ``idle_held``, ``refs_full``
+read CQ_TAIL while a completion response was held.
+References and the context table at RobDepth. ``soak``        3, 7.1     ``refs_full``
+spread its full table over three slots, and the bound was
+left to the ``cmd`` testbench and the cgn_mtab proof.
+Sample area end against 2^40. ``area_top`` moved it by        6.1        ``desc_bounds``
+whole beats, and ``random`` set reserved bytes, flags and
+high address bits at random.
+Ring register writes against 2^40. ``area_top`` checked       4.1        ``ring_fit``
+BASE_LO and SIZE of a two-entry ring, and no test BASE_HI.
+Phase 1 after a CQ_SIZE write. The rewrites of ``soak`` and   4.2, 5.2   ``cq_phase``
+``reg_race`` came after an even number of wraps, so the
+phase was already 1, and no test moved CQ_BASE on phase 0.
+No descriptor read with ENABLE clear. ``stale_fetch`` and     4.3        ``fetch_stop``
+``soak`` read SQ_HEAD only, and ``halt_busy`` watched the
+port only while halted.
+DESC completion of a read that fails during a halt.           4.3, 6.2   ``halt_desc``
+``halt_fetch`` held only good descriptors.
 ============================================================  =========  ======================================
 
 The rules that are still checked in part or not at all are given in the following table.
@@ -1620,6 +1716,16 @@ Test                Result  Finding
                             result address was raised in the cycle after it was taken.
 ``commit_race``     pass    186 checks, 17 trials with the boundary between offsets 0 and 1. In 14 to 16 trials
                             the two widths give different bases, so a mixed snapshot would have failed.
+``idle_held``       pass    120 checks. Each phase waits for the port to be quiet before it holds a response or
+                            a read, because the host can read an entry before its write response.
+``refs_full``       pass    139 checks. SQ_HEAD stopped at 16 with 16 references on slot 0, and the references
+                            fell by one at each released completion response.
+``desc_bounds``     pass    112 checks, 35 descriptors of which 11 ran OK.
+``ring_fit``        pass    84 checks.
+``cq_phase``        pass    85 checks, 19 chunks.
+``fetch_stop``      pass    75 checks, no descriptor read in 30,000 cycles with ENABLE clear.
+``halt_desc``       pass    81 checks. Both DESC completions were written after the retried one, at the next
+                            index.
 ==================  ======  ====================================================================================
 
 The NumPy checks of section 2.4 were run on the seed-1 dumps of the five new tests alone, with ``check_conv.py`` and
@@ -1629,3 +1735,9 @@ sample patterns 1 (all equal), 2 (two values) and 3 (full scale), whose logits s
 -2.22, -0.83, -0.012, 0, 0.30 and 0.73 nats. Each of them matched the C++ model bit for bit, so they belong with the
 float64 misses of ``numpy_beam`` (section 2.4) rather than with the RTL, and the next ``make test`` counts them in
 its figure.
+
+The seven tests of the last pass were run in the same way. All 607 convolution checks of their seed-1 dumps passed,
+and the float64 search gave the same bases for 72 of the 85 chunks that reached a lane. The 13 misses are all kind 0
+chunks at width 8, with margins of 0 (five chunks), 1.7e-9, 1.4e-8, -0.012, -0.15 (two chunks), -0.41, -2.12 and
+-2.52 nats, so the two positive margins lie within the rounding of the log-add tables, and each chunk matched the
+C++ model bit for bit.

@@ -318,6 +318,13 @@ class cgn_tb_env;
       "cpl_order":   test_cpl_order();
       "cpl_first":   test_cpl_first();
       "commit_race": test_commit_race();
+      "idle_held":   test_idle_held();
+      "refs_full":   test_refs_full();
+      "desc_bounds": test_desc_bounds();
+      "ring_fit":    test_ring_fit();
+      "cq_phase":    test_cq_phase();
+      "fetch_stop":  test_fetch_stop();
+      "halt_desc":   test_halt_desc();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -339,5 +346,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_spec.svh"
   `include "cgn_tb_tests_rules.svh"
   `include "cgn_tb_tests_order.svh"
+  `include "cgn_tb_tests_hold.svh"
 
 endclass
