@@ -28,26 +28,33 @@ The unit testbenches are listed in the following table. Each is built from its `
 Name            Testbench                                      Scope
 ==============  =============================================  ===========================================================
 ``beam``        ``dv/unit/beam/tb_cgn_beam.sv``                Back-pointer words, log-probabilities and frame period
-                                                               against the C++ reference decoder, both hash widths
-``trace``       ``dv/unit/trace/tb_cgn_trace.sv``              Traceback, result area writes, statuses and bank releases
+                                                               against the C++ reference decoder, both hash widths,
+                                                               chunk edges, resets after a start and in every trace
+                                                               state
+``trace``       ``dv/unit/trace/tb_cgn_trace.sv``              Traceback, result area writes, statuses and bank releases,
+                                                               long stalls, resets in every state
 ``cmd``         ``dv/unit/cmd/tb_cgn_cmd.sv``                  Rings, dispatch checks, reorder buffer, completions, halt
 ``dw``          ``dv/unit/dw/tb_cgn_dw.sv``                    Depthwise engine against the depthwise formula, every kernel
                                                                and dilation, narrow and wide maps, rate and overhead,
                                                                back-to-back command time, every word of a command
                                                                written by its done pulse
-``dma``         ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing
+``dma``         ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing, held
+                                                               clients
 ``dma_bounds``  ``dv/unit/dma/tb_cgn_dma_bounds.sv``           Every client's request ending at 2^40 and one beat past
                                                                it, request counters at and past their bounds
-``mtab``        ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads
-``mxu``         ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums at both array sizes, passes and backpressure,
-                                                               runs after resets in four states
+``mtab``        ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads,
+                                                               a hot swap
+``mxu``         ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums on arrays 64, 16 and 12 wide, passes and
+                                                               backpressure, sums held off over a pass, runs after
+                                                               resets in four states
 ``regs``        ``dv/unit/regs/tb_cgn_regs.sv``                Register map, access rules, events, counters, slot commands
 ``seq``         ``dv/unit/seq/tb_cgn_seq.sv``                  Loop nest, window and pass commands, depthwise ordering,
                                                                MaxLayers chunks of MaxSamples until the progress counts
                                                                wrap, at both configurations, the array class of every
                                                                cycle against an array model holding two passes
 ``sig``         ``dv/unit/sig/tb_cgn_sig.sv``                  Median, MAD, scale, INT8 input and reports, counts at
-                                                               beat and word edges, full bins, both gain extremes
+                                                               beat and word edges, full bins, both gain extremes,
+                                                               the last INT8 word held at the port
 ``spad``        ``dv/unit/spad/tb_cgn_spad.sv``                Window reads, port arbitration, longest waits of every
                                                                stream and the window reader, data integrity, window
                                                                fields at their edges, also with the 8-bank layout
@@ -947,6 +954,8 @@ SLOT_EMPTY raised                                    ``mtab``                   
 Reference taken and released in one cycle            ``mtab``                     ``cp_mtab_acquire_release``
 Slot command and dispatch on one slot                ``mtab``, ``slot_churn``     ``cp_mtab_cmd_with_dispatch``,
                                                                                   ``cp_top_dispatch_with_slot_cmd``
+Hot swap of a slot holding RobDepth references       ``mtab``                     none
+Sample limit after LOAD, also at MaxLayers layers    ``mtab``                     none
 Load of one slot while another runs                  ``slot_swap``,               ``cp_top_load_while_running``
                                                      ``slot_churn``
 DWPW of any channel count passes VERIFY              ``dw_narrow``                ``cp_seq_dwpw``
@@ -1010,6 +1019,21 @@ bytes in an image just large enough for them, and break one of the three rules i
 kernels are shortened where needed to keep a layer's tiles within 16 KiB, because every VERIFY reads the whole
 image.
 
+``mtab`` also contains a MaxLayers image of 32 CONV layers of stride 6 and 8 channels (1 in the first layer and 5
+out of the last), each reading the map that the layer before it wrote. The product of its strides passes 2^13 at
+the sixth layer and is a multiple of 2^13 from the thirteenth, so a product that wrapped instead of saturating would
+give a sample limit of 0. The image must pass VERIFY with a sample limit of MaxSamples. Every directed image that
+keeps the program rules must also show, once its LOAD ends, the sample limit that the testbench computes for it.
+
+The hot swap sequence of ``mtab`` takes slot 1 through a whole life on the MaxLayers image, step by step, at both
+configurations. The slot is erased, loaded and verified, and a second VERIFY is issued, during which ACTIVATE must
+be REFUSED. ACTIVATE is then issued with a dispatch in the same cycle, which must be taken, and dispatches follow
+until the slot holds RobDepth references. A dispatch in the cycle of the RETIRE must be refused. RETIRE, LOAD,
+VERIFY and ACTIVATE of the RETIRING slot must each be REFUSED, while an ERASE with a release in its cycle must be
+answered OK and leave the slot RETIRING. The releases that follow drain the slot, which must go EMPTY at the last
+one, and a LOAD and an ERASE close the sequence. Every step checks the command result, whether the dispatch was
+taken, the slot state, the reference count and the SLOT_EMPTY event, and the sample limit while the slot is VALID.
+
 4.5 DMA and AXI
 ---------------
 
@@ -1033,12 +1057,31 @@ Error on the last beat of a burst                    ``err_timing``             
 Lanes' result writes take turns                      ``dma``, ``lanes``,          ``cp_dma_results_both_lanes``
                                                      ``meet``
 Read priority among clients that wait                ``dma``, ``read_order``      none
+A held read client stops only its own bursts         ``dma``                      none
+A held write client has at most 4 writes issued      ``dma``                      none
+One error per split chunk read, load beats flagged   ``dma``                      none
 Client request ending at 2^40 passes, one beat past  ``dma_bounds``, ``dma``      none
 it fires that client's top assertion
 Read, load read, buffer and tile counts held at      ``dma_bounds``               none
 their bounds pass, one past fires the bound
 assertion
 ===================================================  ===========================  ===================================
+
+Three directed cases of ``dma`` hold one client back, at both configurations. In the first, the sample client keeps
+its data ready low while five sample requests of 16 beats, a descriptor request and a parameter request wait. Only
+four sample bursts may be issued, which fill the 64-beat sample buffer, the descriptor and parameter beats must be
+delivered past the held client, and the first sample beat must stay offered and unchanged for over 100 cycles. Once
+the client is ready, the fifth burst must be issued and all 80 sample beats must arrive in order with their contexts.
+In the second, result lane 0 keeps its response ready low with six single-beat writes posted beside a completion
+write. Only four lane writes may be issued, the completion must be answered past the lane, and the lane's first
+response must stay offered. After the release the six responses must return in order, and only the second, answered
+with SLVERR, may carry the error bit.
+
+In the third case, requests split at a 4 KiB boundary get an error response on one burst only. A sample request of
+2 + 2 beats with SLVERR on its second beat and a parameter request of 1 + 2 beats with DECERR on its last beat must
+each deliver every beat, flag the failing beat, mark only the final beat as last and raise exactly one chunk bus
+error with the request's context. A model load request of 2 + 2 beats with SLVERR on the first beat of its second
+burst must flag that beat and the one after it, and raise no chunk bus error.
 
 Every client of cgn_dma must keep its requests at or below 2^40 (Architecture, section 2), and cgn_dma asserts this
 in simulation with one a_<client>_top assertion per client port. The ``dma_bounds`` testbench drives cgn_dma alone
@@ -1087,7 +1130,12 @@ MAD below the floor                                  ``sig``, ``mad_floor``     
 MAD of zero                                          ``sig``                      ``cp_sig_mad_zero``
 Saturated samples counted                            ``sig``                      ``cp_sig_saturation``
 INT8 input held until the sequencer takes it         ``sig``                      ``cp_sig_input_stall``
+Chunk not offered while its last INT8 word waits     ``sig``                      none
 ===================================================  ===========================  ===================================
+
+Once in each configuration, ``sig`` holds the scratchpad port off for 40 cycles while the last INT8 word of a chunk
+waits in it, with the sequencer's input held ready. The chunk must not be offered to the sequencer while the word
+waits, and the hold must have lasted all 40 cycles.
 
 4.7 Scratchpad and sequencer
 ----------------------------
@@ -1135,6 +1183,9 @@ Time block of one step                               ``mxu``                    
 Vector input held off                                ``mxu``                      ``cp_mxu_vector_stall``
 Tile row held off                                    ``mxu``                      ``cp_mxu_tile_stall``
 Sum output under backpressure                        ``mxu``                      ``cp_mxu_sum_stall``
+Sums held off until the array stops taking vectors   ``mxu``                      none
+Pass of 1,023 steps                                  ``mxu``                      none
+Array 12 wide, not a power of two                    ``mxu``                      none
 Requantization without activation                    ``vpu``                      ``cp_vpu_act_none``
 ReLU                                                 ``vpu``                      ``cp_vpu_act_relu``
 Activation table                                     ``vpu``                      ``cp_vpu_act_table``
@@ -1146,6 +1197,19 @@ Logits to lane 1, bank 1                             ``vpu``                    
 Sum input held off                                   ``vpu``                      ``cp_vpu_sum_stall``
 Output write held off                                ``vpu``                      ``cp_vpu_write_stall``
 ===================================================  ===========================  ===================================
+
+The ``mxu`` testbench runs three arrays side by side: 64 wide at the default configuration, 16 wide at the
+place-and-route configuration, and 12 wide at the place-and-route configuration with ArrayDim set to 12. cgn_mxu
+asks only for a multiple of its four-lane accumulator groups and accepts the 12-wide array. cgn_seq_setup and
+cgn_mtab_check stop a simulation at time zero unless ArrayDim is a power of two, so the block cannot be run 12 wide.
+The four mid-run resets fall in states of the 64-wide array and restart all three scenarios.
+
+Each array runs the same scenario. After the directed groups without stalls comes a group of two passes of AccDepth
+steps whose operands are all -128 or 127. From the first vector of its last pass the sums are held off until the
+array has refused vectors for 4 x ArrayDim cycles in a row. By then the array must have taken exactly 2 x ArrayDim +
+16 vectors of that pass, fewer by any earlier sums still waiting, and must be offering a sum. The sums are then
+released and compared like all others. The scenario ends with a single pass of 1,023 steps, the largest count of a
+pass command.
 
 4.9 Beam unit
 -------------
@@ -1162,18 +1226,58 @@ Width MaxBeam                                        ``beam``                   
 Width 0 or above MaxBeam is clamped                  ``beam``                     ``cp_beam_width_clamped``
 Chunk of zero frames reports done at once            ``beam``                     ``cp_beam_zero_frames``
 Chunk of MaxFrames frames                            ``beam``                     ``cp_beam_max_frames``
+Chunks of 1, 2, 513, 1,023 and 1,024 frames          ``beam``                     none
 Start waits for a free back-pointer bank             ``beam``                     ``cp_beam_start_wait``
 dec_done held until accepted                         ``beam``                     ``cp_beam_done_stall``
+dec_done held 300 cycles, next start not taken       ``beam``                     none
+dec_done waits while the trace unit is busy          ``beam``                     none
 Back-pointer bank freed by the trace unit            ``beam``                     ``cp_beam_bank_freed``
 Queue merge on equal hashes                          ``beam`` (8-bit hash)        ``cp_queue_merge``
+Merge on a frame's last candidate and after a merge  ``beam`` (8-bit hash)        none
 Candidate offered to a full queue                    ``beam``                     ``cp_queue_offer_when_full``
 Queue holds MaxBeam entries                          ``beam``                     ``cp_queue_full_at_max``
+Log-probabilities of directed frames by the rules    ``beam``                     none
+Reset 0 to 60 cycles after a start                   ``beam``                     none
+Lane reset in each busy state of the trace unit      ``beam``                     none
 Both lanes decoding                                  ``lanes``                    ``cp_top_lane1_start``,
                                                                                   ``cp_top_lanes_overlap``
 Width 1 equals greedy decoding on peaked frames      ``greedy_w1``                ``cp_beam_width_one``
 All-blank chunk, no base, status OK                  ``all_blank``                ``cp_trace_no_bases``
 Repeated base split by a blank emitted twice         ``repeat_split``             ``cp_trace_ok``
 ===================================================  ===========================  ===================================
+
+The directed cases of ``beam`` run at the default configuration and are compared with the reference like every
+other chunk. The chunk edges are 1 and 2 frames at W = 32, 1 frame at W = 1 and at W = 0, 1,024 frames at W = 1,
+1,023 frames at W = 5 and 513 frames at W = 8 on the 48-bit build, and 1 frame at W = 32 and 1,024 frames at W = 2
+on the 8-bit build.
+
+The directed log-softmax chunks repeat seven frames whose log-probabilities are worked by hand from section 2.4 of
+the Decoder Lanes Specification. They are listed in the following table, in which every logit not named is -32,768.
+The chunks run at W = 1, 4, 8 and 32 on the 48-bit build and at W = 16 and 32 on the 8-bit build, and each of the
+4,935 log-probabilities read back must equal its worked value.
+
+===================================================  ==============================================================
+Logits                                               Log-probabilities
+===================================================  ==============================================================
+All five at -32,768                                  -13,185 for every class
+One above -32,768                                    0 for that class, LZ13 for the others
+16,384 and -16,384 (32 nats apart)                   0 and LZ13
+16,384 and -16,383 (just inside 32 nats)             0 and -262,136
+All five at +32,767                                  -13,185 for every class
+Two at +32,767                                       -5,678 for both
+Two equal, above -32,768                             -5,678 for both
+===================================================  ==============================================================
+
+On the 48-bit build dec_done is held for 300 cycles with a start for the other bank queued. It must stay asserted,
+the start must stay queued and no back-pointer word of it may be written until dec_done is accepted. Ten resets
+fall 0, 1, 3, 9, 13, 14, 15, 20, 33 and 60 cycles after the start of an 80-frame chunk, alternately on the two
+builds, and each is followed by two chunks. The chunks of the 8-bit build must include at least one queue merge on
+the last candidate of a frame and one in the cycle after a merged entry is put back.
+
+On the lane instance, a 1,024-frame chunk at W = 1 is followed by chunks of 0, 1, 2 and 700 frames, and dec_done
+must wait for the trace unit for at least one cycle. The lane is then reset once its trace unit reaches each of its
+six busy states (walk, check, fill, request, send and wait) during a 300-frame chunk, and each reset is followed by
+two lane chunks whose result areas and statuses are checked.
 
 4.10 Trace unit
 ---------------
@@ -1192,7 +1296,28 @@ Data beats under backpressure                        ``trace``                  
 Request under backpressure                           ``trace``                    ``cp_trace_request_stall``
 Result beats follow their request at one per cycle   ``trace``                    none
 Logit bank freed                                     ``trace``                    ``cp_trace_bank_free``
+No log-probability read after the bank is freed      ``trace``                    none
+Every frame a base, up to 1,024 bases                ``trace``                    none
+Error flags of other contexts ignored                ``trace``                    none
+Failed last write gives BUS                          ``trace``                    none
+Request and data channels held low for 50 cycles     ``trace``                    none
+Back-pointer writes to the other bank in a walk      ``trace``                    none
+Reset in each busy state, later chunks in full       ``trace``                    none
 ===================================================  ===========================  ===================================
+
+The directed cases of ``trace`` run at the default configuration after the random chunks. Chunks with a base in
+every frame fill the section buffer with 1,024 bases at W = 32 and at W = 1, and chunks of 1 and 33 frames follow,
+the second with a failed last write. Chunks of 300 and 0 frames run with the error flag of every context set except
+their own and must end OK. The last write of chunks of 500 and 256 frames fails and must give BUS. Chunks of 1,024
+and 700 frames run with the request channel held low for 50 cycles in every 170 and the data channel for 50 in every
+200, the second with a failed write. During the walks of chunks of 400 and 1,024 frames, one back-pointer word per
+cycle is written into the other bank at a random frame, for as many cycles as the chunk has frames, and the results
+must not change.
+
+The unit is reset once it reaches each of its six busy states during a 600-frame chunk, in the send state only with
+at least two beats queued and the channels held low as above. No done may have been reported before the reset, and
+dec_done must be ready after it. Chunks of 300 and 200 frames follow, checked in full. Every chunk fails when a
+log-probability is read after its logit bank was freed.
 
 4.11 Reset and performance
 --------------------------
@@ -1201,12 +1326,14 @@ Reset (Interface Specification section 10) is checked by the ``reset`` test, whi
 AXI traffic in flight and then runs a full set of chunks on fresh DRAM contents, by ``reg_race``, which resets it
 during a LOAD and writes a register in the first cycle after reset, by ``axi_stress``, which resets it with write
 bursts open under DRAM stalls, and by ``reset_phases``, which resets it in eight phases and reads every register
-afterwards. The ``dma``, ``seq``, ``sig``, ``spad`` and ``vpu`` unit testbenches also reset their unit in
-mid-traffic, ``sig`` at six points of a chunk (anywhere, in a raw area fill, in a rank search, in the reciprocal,
-with an INT8 word in its port and with the INT8 input offered). The performance targets of Interface
-Specification section 12 are measured by the ``perf`` and ``slot_swap`` tests and by the beam unit testbench,
-which compares each frame period exactly. These are measured values, not cover points, and each test fails when
-its limit is missed.
+afterwards. The ``beam``, ``dma``, ``mxu``, ``seq``, ``sig``, ``spad``, ``trace`` and ``vpu`` unit testbenches also
+reset their unit in mid-traffic, ``sig`` at six points of a chunk (anywhere, in a raw area fill, in a rank search, in
+the reciprocal, with an INT8 word in its port and with the INT8 input offered). ``trace`` resets in each of its six
+busy states, ``mxu`` in four states of the 64-wide array, and ``beam`` in mid-decode, 0 to 60 cycles after a start,
+during a queue merge, with dec_done held and with its trace unit in each busy state. The performance targets of
+Interface Specification section 12 are measured by the ``perf`` and ``slot_swap`` tests and by the beam unit
+testbench, which compares each frame period exactly. These are measured values, not cover points, and each test fails
+when its limit is missed.
 
 The ``perf`` test also measures the real-time rate. For 1,536 channels at 5 kHz, a 400 MHz clock and chunks of
 5,120 samples that overlap by 583, one chunk must take at most 236,300 cycles (230.8 per output frame). The rate is
@@ -1435,7 +1562,7 @@ Traceback order of bases                                      5.2        every t
 Result requests, zero pad, no zero-beat request               5.3        ``all_blank``, every test (model)       yes
 Quality table index of each base                              5.3        every test (model)                      yes
 BUS on a context error or failed write, no later request      5.4        ``trace``, ``err_matrix``               yes
-Reset drops the chunk being decoded                           4.2, 5.4   ``reset_phases``                        yes
+Reset drops the chunk being decoded                           4.2, 5.4   ``reset_phases``, ``beam``, ``trace``   yes
 ============================================================  =========  ======================================  =======
 
 5.3 Requirement Trace
