@@ -349,6 +349,28 @@ module tb_cgn_dw_env
         add_layer_blocks(layers.size() - 1, (t_len > 16) ? $urandom_range(t_len, 1) : t_len);
       end
     end
+    // pad at both ends of its range, so that every tap of a step falls on one
+    // side of it, on maps shorter and longer than the reach, with blocks of
+    // one and of four steps
+    for (int n = 0; n < 3; n++) begin
+      int kernels[3] = '{2, 5, 15};
+      for (d = 1; d <= 8; d += 7) begin
+        for (int side = 0; side < 2; side++) begin
+          int span;
+          int lengths[3];
+          k = kernels[n];
+          span = (k - 1) * d;
+          lengths = '{1, 5, span + 6};
+          for (int m = 0; m < 3; m++) begin
+            new_layer((m % 2 == 0) ? Dim : Dim / 4 + 1, lengths[m], k, d, side * span);
+            add_layer_blocks(layers.size() - 1, 1);
+            new_layer((m % 2 == 0) ? 2 * Dim + 3 : Dim - 1, lengths[m], k, d, side * span);
+            add_layer_blocks(layers.size() - 1, 4);
+          end
+        end
+      end
+    end
+
     // empty commands must complete without reading
     for (int n = 0; n < 3; n++) begin
       new_layer(pick_channels(), 40, 15, 8, 0);

@@ -182,9 +182,15 @@ module tb_cgn_vpu_env
   logic        [              7:0] table_bytes    [            256];
   logic        [              7:0] block          [ParamBlockBytes];
 
-  function automatic channel_t pick_channel();
+  // Range ends of every record field, taken by the directed layers
+  int edge_bias [5] = '{-32'sd2147483648, 32'sd2147483647, 0, -1, 1};
+  int edge_mult [5] = '{0, 1, 2, 32768, 65535};
+  int edge_shift[8] = '{0, 1, 2, 31, 49, 50, 51, 63};
+  int edge_acc  [6] = '{-32'sd2147483648, 32'sd2147483647, 0, -1, 1, -32'sd2147483647};
+
+  function automatic channel_t pick_channel(int forced_mode);
     channel_t ch;
-    ch.mode = $urandom_range(5);
+    ch.mode = (forced_mode >= 0) ? forced_mode : $urandom_range(5);
     case (ch.mode)
       0: begin
         // exact rounding ties
@@ -210,6 +216,12 @@ module tb_cgn_vpu_env
         ch.mult  = $urandom_range(65535);
         ch.shift = $urandom_range(63);
       end
+      6: begin
+        // range ends
+        ch.bias  = edge_bias[$urandom_range(4)];
+        ch.mult  = edge_mult[$urandom_range(4)];
+        ch.shift = edge_shift[$urandom_range(7)];
+      end
       default: begin
         // mid range, results near the int8 limits
         ch.bias  = $urandom_range(4000) - 2000;
@@ -229,6 +241,14 @@ module tb_cgn_vpu_env
       end
       1:       return $urandom_range(300) - 150;
       4:       return $urandom_range(20000) - 10000;
+      6: begin
+        // range ends, or a rounding tie at the channel's shift
+        if ((ch.shift != 0) && (ch.shift < 31) && ($urandom_range(3) == 0)) begin
+          tie = (2 * $urandom_range(3) + 1) << (ch.shift - 1);
+          return ($urandom_range(1) != 0) ? tie : -tie;
+        end
+        return edge_acc[$urandom_range(5)];
+      end
       default: return int'($urandom);
     endcase
   endfunction
@@ -250,14 +270,14 @@ module tb_cgn_vpu_env
     endcase
   endfunction
 
-  task automatic build_param_block(logic pbuf, int post_gate, int dw_gate);
+  task automatic build_param_block(logic pbuf, int post_gate, int dw_gate, int forced_mode);
     param_item_t         job;
     logic        [255:0] beat;
     foreach (block[i]) begin
       block[i] = 8'($urandom);
     end
     for (int c = 0; c < 256; c++) begin
-      channel[c] = pick_channel();
+      channel[c] = pick_channel(forced_mode);
       for (int b = 0; b < 4; b++) begin
         block[8*c+b] = 8'(channel[c].bias >> (8 * b));
       end
@@ -267,7 +287,7 @@ module tb_cgn_vpu_env
       block[8*c+7] = 8'h00;
     end
     for (int c = 0; c < 256; c++) begin
-      dw_channel[c] = pick_channel();
+      dw_channel[c] = pick_channel(forced_mode);
       for (int b = 0; b < 4; b++) begin
         block[ParamDwOffset+8*c+b] = 8'(dw_channel[c].bias >> (8 * b));
       end
@@ -484,7 +504,18 @@ module tb_cgn_vpu_env
     end
   endtask
 
-  task automatic build_layer(int layer, int forced_cout = 0, int forced_steps = 0);
+  // Layers with a fixed shape, blocks of the given length and range-end
+  // records, ahead of the random ones
+  typedef struct {
+    bit final_layer;
+    int cout;
+    int steps;
+    int block_len;
+    bit residual;
+  } directed_t;
+
+  task automatic build_layer(int layer, int forced_cout = 0, int forced_steps = 0,
+                             bit directed = 1'b0, directed_t shape = '{0, 0, 0, 0, 0});
     bit         final_layer;
     int         cout;
     int         groups;
@@ -509,22 +540,26 @@ module tb_cgn_vpu_env
 
     final_layer = (forced_cout == 0) && (final_layers < 2 * Cfg.NumLanes) &&
       ($urandom_range(3) == 0);
-    cout = (forced_cout != 0) ? forced_cout : pick_cout(final_layer);
+    if (directed) begin
+      final_layer = shape.final_layer;
+    end
+    cout = (forced_cout != 0) ? forced_cout : directed ? shape.cout : pick_cout(final_layer);
     groups = (cout + Dim - 1) / Dim;
     packed_out = !final_layer && (cout < Dim);
     steps = (forced_steps != 0) ?
-      forced_steps : ($urandom_range(4) == 0) ? $urandom_range(4, 1) : $urandom_range(100, 5);
+      forced_steps : directed ? shape.steps :
+      ($urandom_range(4) == 0) ? $urandom_range(4, 1) : $urandom_range(100, 5);
     blocks = $urandom_range(3, 1);
-    block_len = (steps + blocks - 1) / blocks;
+    block_len = directed ? shape.block_len : (steps + blocks - 1) / blocks;
     blocks = (steps + block_len - 1) / block_len;
     act = cgn_act_e'($urandom_range(2));
-    residual = (cout >= Dim) && ($urandom_range(1) != 0);
+    residual = (cout >= Dim) && (directed ? shape.residual : ($urandom_range(1) != 0));
     pbuf = layer[0];
     lane_bank = final_layers;
 
     // A buffer is reloaded only after every post of the layer before last
     build_param_block(pbuf, (layer >= 2) ? posts_before[layer-2] : 0,
-                      (layer >= 2) ? dws_before[layer-2] : 0);
+                      (layer >= 2) ? dws_before[layer-2] : 0, directed ? 6 : -1);
 
     if (packed_out) begin
       out_word = alloc_words((steps * cout + Dim - 1) / Dim + 1, 1'b0);
@@ -703,6 +738,16 @@ module tb_cgn_vpu_env
     endcase
   endfunction
 
+  // One-step blocks of every map kind, so that back-to-back commands switch
+  // records, residual words and partial words at every step
+  directed_t directed_shapes[5] = '{
+    '{0, MaxGroups * Dim, 3, 1, 1},
+    '{0, 1, 9, 1, 0},
+    '{0, Dim - 1, 6, 1, 0},
+    '{1, NumClasses, 3, 1, 0},
+    '{0, Dim + 1, 4, 2, 1}
+  };
+
   initial begin
     built          = 1'b0;
     next_post_word = 0;
@@ -711,7 +756,11 @@ module tb_cgn_vpu_env
     expect_count   = 0;
     dw_words       = 0;
     for (int layer = 0; layer < NumLayers; layer++) begin
-      build_layer(layer);
+      if (layer < $size(directed_shapes)) begin
+        build_layer(layer, 0, 0, 1'b1, directed_shapes[layer]);
+      end else begin
+        build_layer(layer);
+      end
     end
     rate_gate = dws.size() + 1;
     build_layer(NumLayers, MaxGroups * Dim, 3 * TimedSteps / MaxGroups + 512);
