@@ -256,7 +256,8 @@ module cgn_vpu
   logic [       Dim*128-1:0] dw_weight;
 
   // The records of the command at the queue head are staged while the command
-  // before it runs, and a command is loaded only once they are in place
+  // before it runs, or read straight from the buffers at 16 lanes or fewer,
+  // and a command is loaded only once they are in place
   cgn_vpu_param #(
     .Cfg           (Cfg),
     .GroupBits     (GroupBits),
@@ -278,6 +279,7 @@ module cgn_vpu
     .pw_want_group_i(post_head.group),
     .pw_ready_o     (records_ready),
     .pw_swap_i      (cmd_load),
+    .pw_free_i      (cmd_state_q != CmdVectors),
     .bias_o         (bias),
     .mult_o         (mult),
     .shift_o        (shift),

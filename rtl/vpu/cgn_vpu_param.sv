@@ -32,6 +32,10 @@ module cgn_vpu_param
   // verilator lint_on UNUSEDSIGNAL
   output logic                                  pw_ready_o,
   input  logic                                  pw_swap_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // Only direct reads need to know when the lanes are done with the records
+  input  logic                                  pw_free_i,
+  // verilator lint_on UNUSEDSIGNAL
   output logic           [ Cfg.ArrayDim*32-1:0] bias_o,
   output logic           [ Cfg.ArrayDim*16-1:0] mult_o,
   output logic           [  Cfg.ArrayDim*6-1:0] shift_o,
@@ -71,6 +75,14 @@ module cgn_vpu_param
   localparam int unsigned Taps = 15;
   localparam int unsigned SectionWidth = $clog2(ChannelBeats);
   localparam int unsigned WeightSectionWidth = $clog2(DwWeightBeats);
+
+  // At 16 lanes or fewer a bank per beat still fills regfile macros, so a
+  // group is read in one cycle and the lanes take it from the RAM read
+  // registers, with no stage or record register in between. Wider arrays
+  // would leave such banks in flops, so they stage a group in rounds.
+  localparam bit DirectRead = (Dim <= 16);
+  localparam int unsigned RecordBanks = DirectRead ? RecordBeats : 2;
+  localparam int unsigned WeightBanks = DirectRead ? WeightBeats : 4;
 
   // ---------------------------------------------------------------------------
   // Command and beat counter
@@ -163,42 +175,20 @@ module cgn_vpu_param
   // ---------------------------------------------------------------------------
   // Pointwise records
   // ---------------------------------------------------------------------------
-  // The group of the command at the queue head is staged while the command
-  // before it runs, and moves to the lanes when that command is loaded. A
-  // parameter load drops the staged copy of its own buffer.
-  logic                       pw_tag_valid_q;
-  logic                       pw_tag_pbuf_q;
-  logic [     GroupWidth-1:0] pw_tag_group_q;
-  logic                       pw_hit;
   logic                       pw_fill;
+  // verilator lint_off UNUSEDSIGNAL
+  // Direct reads land in time without a ready
   logic                       pw_staged;
+  // verilator lint_on UNUSEDSIGNAL
   logic [Dim*RecordWidth-1:0] pw_next;
-  logic [Dim*RecordWidth-1:0] pw_current_q;
-
-  assign pw_hit     = pw_tag_valid_q && (pw_tag_pbuf_q == pw_want_pbuf_i)
-                      && (pw_tag_group_q == GroupWidth'(pw_want_group_i));
-  assign pw_fill    = pw_want_valid_i && !pw_hit;
-  assign pw_ready_o = pw_hit && pw_staged;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pw_tag_valid_q <= 1'b0;
-      pw_tag_pbuf_q  <= 1'b0;
-      pw_tag_group_q <= '0;
-    end else if (param_valid_i && param_ready_o && (param_i.pbuf == pw_tag_pbuf_q)) begin
-      pw_tag_valid_q <= 1'b0;
-    end else if (pw_fill) begin
-      pw_tag_valid_q <= 1'b1;
-      pw_tag_pbuf_q  <= pw_want_pbuf_i;
-      pw_tag_group_q <= GroupWidth'(pw_want_group_i);
-    end
-  end
+  logic [Dim*RecordWidth-1:0] pw_records;
 
   cgn_vpu_stage #(
     .Width (RecordsPerBeat * RecordWidth),
     .Beats (RecordBeats),
     .Groups(GroupsPerBuf),
-    .Banks (2)
+    .Banks (RecordBanks),
+    .Direct(DirectRead)
   ) u_pw_stage (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -213,9 +203,49 @@ module cgn_vpu_param
     .data_o      (pw_next)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (pw_swap_i) begin
-      pw_current_q <= pw_next;
+  if (DirectRead) begin : g_pw_direct
+    // The head command's group is read in every cycle in which no vector of
+    // the running command still takes its records. A vector takes them one
+    // cycle after its admission and the next command's first vector two
+    // cycles after the load, so the read in the load cycle lands in time.
+    assign pw_fill    = pw_want_valid_i && pw_free_i;
+    assign pw_ready_o = pw_fill;
+    assign pw_records = pw_next;
+
+  end else begin : g_pw_staged
+    // The group of the command at the queue head is staged while the command
+    // before it runs, and moves to the lanes when that command is loaded. A
+    // parameter load drops the staged copy of its own buffer.
+    logic                       tag_valid_q;
+    logic                       tag_pbuf_q;
+    logic [     GroupWidth-1:0] tag_group_q;
+    logic                       hit;
+    logic [Dim*RecordWidth-1:0] current_q;
+
+    assign hit        = tag_valid_q && (tag_pbuf_q == pw_want_pbuf_i)
+                        && (tag_group_q == GroupWidth'(pw_want_group_i));
+    assign pw_fill    = pw_want_valid_i && !hit;
+    assign pw_ready_o = hit && pw_staged;
+    assign pw_records = current_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        tag_valid_q <= 1'b0;
+        tag_pbuf_q  <= 1'b0;
+        tag_group_q <= '0;
+      end else if (param_valid_i && param_ready_o && (param_i.pbuf == tag_pbuf_q)) begin
+        tag_valid_q <= 1'b0;
+      end else if (pw_fill) begin
+        tag_valid_q <= 1'b1;
+        tag_pbuf_q  <= pw_want_pbuf_i;
+        tag_group_q <= GroupWidth'(pw_want_group_i);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (pw_swap_i) begin
+        current_q <= pw_next;
+      end
     end
   end
 
@@ -228,36 +258,84 @@ module cgn_vpu_param
   // previous command.
   logic                       dw_records_ready;
   logic                       dw_weights_ready;
+  logic                       dw_records_fill;
   logic [Dim*RecordWidth-1:0] dw_next;
-  logic [Dim*RecordWidth-1:0] dw_current_q;
+  logic [Dim*RecordWidth-1:0] dw_records;
   logic [     Dim*Taps*8-1:0] weights;
 
   assign dw_ready_o = dw_records_ready && dw_weights_ready;
 
-  cgn_vpu_stage #(
-    .Width (RecordsPerBeat * RecordWidth),
-    .Beats (RecordBeats),
-    .Groups(GroupsPerBuf),
-    .Banks (2)
-  ) u_dw_stage (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .wr_en_i     (dw_write),
-    .wr_pbuf_i   (beat_pbuf_q),
-    .wr_beat_i   (dw_beat),
-    .wr_data_i   (write_records),
-    .fill_i      (dw_fill_i),
-    .fill_pbuf_i (dw_fill_pbuf_i),
-    .fill_group_i(GroupWidth'(dw_fill_group_i)),
-    .ready_o     (dw_records_ready),
-    .data_o      (dw_next)
-  );
+  if (DirectRead) begin : g_dw_direct
+    // verilator lint_off UNUSEDSIGNAL
+    // The records are read when the engine takes them, so they need no ready
+    logic records_staged;
+    // verilator lint_on UNUSEDSIGNAL
+
+    // The read at the swap lands one cycle later, with the swap's own
+    // register in the engine, and the RAM read registers hold the records
+    // for the whole command
+    assign dw_records_fill  = dw_swap_i;
+    assign dw_records_ready = 1'b1;
+    assign dw_records       = dw_next;
+
+    cgn_vpu_stage #(
+      .Width (RecordsPerBeat * RecordWidth),
+      .Beats (RecordBeats),
+      .Groups(GroupsPerBuf),
+      .Banks (RecordBanks),
+      .Direct(1'b1)
+    ) u_dw_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (dw_write),
+      .wr_pbuf_i   (beat_pbuf_q),
+      .wr_beat_i   (dw_beat),
+      .wr_data_i   (write_records),
+      .fill_i      (dw_records_fill),
+      .fill_pbuf_i (dw_fill_pbuf_i),
+      .fill_group_i(GroupWidth'(dw_fill_group_i)),
+      .ready_o     (records_staged),
+      .data_o      (dw_next)
+    );
+
+  end else begin : g_dw_staged
+    logic [Dim*RecordWidth-1:0] current_q;
+
+    assign dw_records_fill = dw_fill_i;
+    assign dw_records      = current_q;
+
+    cgn_vpu_stage #(
+      .Width (RecordsPerBeat * RecordWidth),
+      .Beats (RecordBeats),
+      .Groups(GroupsPerBuf),
+      .Banks (RecordBanks)
+    ) u_dw_stage (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_en_i     (dw_write),
+      .wr_pbuf_i   (beat_pbuf_q),
+      .wr_beat_i   (dw_beat),
+      .wr_data_i   (write_records),
+      .fill_i      (dw_records_fill),
+      .fill_pbuf_i (dw_fill_pbuf_i),
+      .fill_group_i(GroupWidth'(dw_fill_group_i)),
+      .ready_o     (dw_records_ready),
+      .data_o      (dw_next)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (dw_swap_i) begin
+        current_q <= dw_next;
+      end
+    end
+  end
 
   cgn_vpu_stage #(
     .Width (WeightsPerBeat * Taps * 8),
     .Beats (WeightBeats),
     .Groups(GroupsPerBuf),
-    .Banks (4)
+    .Banks (WeightBanks),
+    .Direct(DirectRead)
   ) u_weight_stage (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -272,22 +350,16 @@ module cgn_vpu_param
     .data_o      (weights)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (dw_swap_i) begin
-      dw_current_q <= dw_next;
-    end
-  end
-
   // ---------------------------------------------------------------------------
   // Record fields per lane
   // ---------------------------------------------------------------------------
   for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
-    assign bias_o[32*lane+:32]        = pw_current_q[RecordWidth*lane+:32];
-    assign mult_o[16*lane+:16]        = pw_current_q[RecordWidth*lane+32+:16];
-    assign shift_o[6*lane+:6]         = pw_current_q[RecordWidth*lane+48+:6];
-    assign dw_bias_o[32*lane+:32]     = dw_current_q[RecordWidth*lane+:32];
-    assign dw_mult_o[16*lane+:16]     = dw_current_q[RecordWidth*lane+32+:16];
-    assign dw_shift_o[6*lane+:6]      = dw_current_q[RecordWidth*lane+48+:6];
+    assign bias_o[32*lane+:32]        = pw_records[RecordWidth*lane+:32];
+    assign mult_o[16*lane+:16]        = pw_records[RecordWidth*lane+32+:16];
+    assign shift_o[6*lane+:6]         = pw_records[RecordWidth*lane+48+:6];
+    assign dw_bias_o[32*lane+:32]     = dw_records[RecordWidth*lane+:32];
+    assign dw_mult_o[16*lane+:16]     = dw_records[RecordWidth*lane+32+:16];
+    assign dw_shift_o[6*lane+:6]      = dw_records[RecordWidth*lane+48+:6];
     assign dw_weight_o[128*lane+:128] = {8'h00, weights[Taps*8*lane+:Taps*8]};
   end
 

@@ -7,7 +7,8 @@ module cgn_vpu_stage #(
   parameter int unsigned Width  = 216,
   parameter int unsigned Beats  = 16,
   parameter int unsigned Groups = 4,
-  parameter int unsigned Banks  = 2
+  parameter int unsigned Banks  = 2,
+  parameter bit          Direct = 1'b0
 ) (
   input  logic                            clk_i,
   input  logic                            rst_ni,
@@ -119,16 +120,22 @@ module cgn_vpu_stage #(
       .wr_data_i(wr_data_i)
     );
 
-    for (genvar round = 0; round < Rounds; round++) begin : g_round
-      logic [Width-1:0] staged_q;
+    if (Direct) begin : g_direct
+      // One read fetches the whole group, and the RAM read registers hold it
+      // until the next fill
+      assign data_o[Width*bank+:Width] = word;
+    end else begin : g_staged
+      for (genvar round = 0; round < Rounds; round++) begin : g_round
+        logic [Width-1:0] staged_q;
 
-      always_ff @(posedge clk_i) begin
-        if (load_q && (slot_q == RoundWidth'(round))) begin
-          staged_q <= word;
+        always_ff @(posedge clk_i) begin
+          if (load_q && (slot_q == RoundWidth'(round))) begin
+            staged_q <= word;
+          end
         end
-      end
 
-      assign data_o[Width*(round*Banks+bank)+:Width] = staged_q;
+        assign data_o[Width*(round*Banks+bank)+:Width] = staged_q;
+      end
     end
   end
 
@@ -139,6 +146,7 @@ module cgn_vpu_stage #(
   initial begin
     assert (Banks > 1 && (Beats % Banks) == 0 && (Banks & (Banks - 1)) == 0);
     assert ((Rounds & (Rounds - 1)) == 0);
+    assert (!Direct || (Rounds == 1));
   end
 `endif
 
