@@ -16,4 +16,5 @@ rtl/vpu/cgn_vpu_dw.sv
 rtl/vpu/cgn_vpu.sv
 dv/unit/vpu/tb_cgn_vpu_env.sv
 dv/unit/vpu/tb_cgn_vpu_lane_edges.sv
+dv/unit/vpu/tb_cgn_vpu_rate.sv
 dv/unit/vpu/tb_cgn_vpu.sv

@@ -13,12 +13,18 @@ module tb_cgn_vpu;
   logic done_small;
   logic done_large;
   logic done_edges;
+  logic done_rate_small;
+  logic done_rate_large;
   int   passed_small;
   int   failed_small;
   int   passed_large;
   int   failed_large;
   int   passed_edges;
   int   failed_edges;
+  int   passed_rate_small;
+  int   failed_rate_small;
+  int   passed_rate_large;
+  int   failed_rate_large;
 
   initial begin
     clk = 1'b0;
@@ -76,6 +82,29 @@ module tb_cgn_vpu;
   );
 
   // ---------------------------------------------------------------------------
+  // Command rate
+  // ---------------------------------------------------------------------------
+  tb_cgn_vpu_rate #(
+    .Cfg(CgnPnrCfg)
+  ) u_rate_small (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .done_o  (done_rate_small),
+    .passed_o(passed_rate_small),
+    .failed_o(failed_rate_small)
+  );
+
+  tb_cgn_vpu_rate #(
+    .Cfg(CgnDefaultCfg)
+  ) u_rate_large (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .done_o  (done_rate_large),
+    .passed_o(passed_rate_large),
+    .failed_o(failed_rate_large)
+  );
+
+  // ---------------------------------------------------------------------------
   // Watchdog and summary
   // ---------------------------------------------------------------------------
   longint cycles;
@@ -85,21 +114,26 @@ module tb_cgn_vpu;
     cycles = 0;
     @(posedge rst_n);
     @(posedge clk);
-    while (!(done_small && done_large && done_edges)) begin
+    while (!(done_small && done_large && done_edges && done_rate_small && done_rate_large)) begin
       @(posedge clk);
       cycles++;
       if (cycles > WatchdogCycles) begin
-        $display("%0d passed, %0d failed", passed_small + passed_large + passed_edges,
-                 failed_small + failed_large + failed_edges + 1);
+        $display("%0d passed, %0d failed", passed_small + passed_large + passed_edges
+                 + passed_rate_small + passed_rate_large, failed_small + failed_large + failed_edges
+                 + failed_rate_small + failed_rate_large + 1);
         $fatal(1, "watchdog: no completion after %0d cycles", cycles);
       end
     end
     @(posedge clk);
     $display("lane edges: %0d passed, %0d failed", passed_edges, failed_edges);
-    $display("%0d passed, %0d failed", passed_small + passed_large + passed_edges,
-             failed_small + failed_large + failed_edges);
-    if ((failed_small + failed_large + failed_edges > 0) || (passed_small == 0) || (passed_large == 0)
-        || (passed_edges == 0)) begin
+    $display("command rate: %0d passed, %0d failed", passed_rate_small + passed_rate_large,
+             failed_rate_small + failed_rate_large);
+    $display("%0d passed, %0d failed", passed_small + passed_large + passed_edges + passed_rate_small
+             + passed_rate_large, failed_small + failed_large + failed_edges + failed_rate_small
+             + failed_rate_large);
+    if ((failed_small + failed_large + failed_edges + failed_rate_small + failed_rate_large > 0)
+        || (passed_small == 0) || (passed_large == 0) || (passed_edges == 0)
+        || (passed_rate_small == 0) || (passed_rate_large == 0)) begin
       $fatal(1, "mismatches found or nothing checked");
     end
     $finish;
