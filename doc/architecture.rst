@@ -224,6 +224,12 @@ can use different records. The depthwise engine stages its records and weights w
 its halo. The weights go straight to the tap select, and the records are taken once the previous command has left the
 requantizers, which read them unchanged for the whole command.
 
+An array of 16 lanes or fewer keeps one bank per beat, which still maps onto regfile macros, so a whole group is read
+in one cycle and the lanes take it straight from the RAM read registers, with no staging registers. Post-processing
+reads the group of the head command in every cycle in which no vector of the running command still needs its
+records, and the depthwise engine reads its records and weights when it takes a command. A wider array keeps the
+staged rounds, because banks of one beat would then fall below the regfile size and be built from flops.
+
 Every lane has its own activation table RAM, which holds the tables of both parameter buffers as 64-bit words of
 eight entries. The saturated value addresses the word in the cycle it is formed, and the lane selects the byte one
 cycle later, so the lookup keeps the latency of the requantizer. A parameter load writes each table beat to every
