@@ -215,9 +215,11 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 - cgn_trace passes `make pnr UNIT=cgn_trace` with 9,002 hold buffers at clock tree synthesis (2.8 percent of its
   area), because its macro rows spread the register tree over five strips with about 135 ps of skew at BC. Its
   detailed route peaked at 22.1 GB of the machine's 23 GB.
-- The rest of cgn_vpu is 58,241 cells at placement, above cgn_trace, and has 7,952 data endpoints below the 30 ps hold
-  margin at BC before clock tree synthesis, most of them load-enable loops of a flop onto itself and writes into
-  register files with no logic between (`make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place NUM_CORES=1`).
+- The rest of cgn_vpu was 58,241 cells at placement on 0426c58, above cgn_trace, with 7,952 data endpoints below the
+  30 ps hold margin at BC before clock tree synthesis, most of them load-enable loops of a flop onto itself and writes
+  into register files with no logic between (`make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place
+  NUM_CORES=1`). Since then the parameter staging registers are gone at 16 lanes (about 16,000 cells by a Yosys
+  estimate of cgn_vpu_param), but the rest has not been laid out again.
 - cgn_vpu is above cgn_mxu at the place-and-route size, with 203,632 cells in its lanes alone (`make synth-cgn_vpu`),
   because the depthwise engine keeps its own requantizers for throughput.
 - DW_WAIT counts 119,208 cycles in `perf` (`make test`) against near zero, partly while the array is busy elsewhere, and

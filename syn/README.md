@@ -202,6 +202,8 @@ At synthesis the rest of cgn_vpu grew from 27,841 cells, 4,026 flops and 124 reg
 
 The parameter buffers hold 17,390 of the 17,657 added cells and 5,316 of the added flops. Since 7cb6469 the records and depthwise weights are staged in registers (cgn_vpu_stage), which at full size replaced 64 flop arrays. At the place-and-route configuration these buffers were already register files, so the stages only add registers. They are a pointwise and a depthwise record stage of 864 bits each (16 lanes of 54 bits), a weight stage of 1,920 bits (16 lanes of 15 taps of 8 bits) and the two 864-bit records in use, 5,376 bits in all. Each bit is a flop with a two-gate load multiplexer and its share of the enable buffers, about 3.3 cells. The weight stage alone is 6,329 cells, each record stage 2,865, and cgn_vpu_param itself 7,178. The banks went from 88 fakeregfile_32x46 to 32 fakeregfile_64x64, which is the drop of 56 register files. The own logic of cgn_vpu grew by 256 cells with the staging handshake and the partial-word write of 6179c4f, and cgn_vpu_dw gained 5 flops with the fill request and the step-mask copies of d2ee05d.
 
+Since 25ffd9d an array of 16 lanes or fewer reads its records and weights straight from the register files, one bank per beat, and the stages and the two records in use are gone at the place-and-route configuration. Flow-style Yosys synthesis of cgn_vpu_param alone at that configuration gives 1,465 cells and 381 flops against 17,554 and 5,769 before, with 88 fakeregfile_32x46 in place of 32 fakeregfile_64x64, about 18,480 um2 of register files with their halos against 12,670 um2. The records reach the lanes about 218 ps after the clock, inside the 750 ps input delay that the lane blocks were laid out for. The rest of cgn_vpu has not been laid out again since, so the figures above are those of 0426c58.
+
 ## 5 Gate-level runs
 
 The gate-level runs take the netlist of cgn_top_pnr at the place-and-route configuration from the flow's own synthesis, made with three changes that serve simulation and keep the logic. gate_hier.tcl, run as `SYNTH_CANONICALIZE_TCL`, sets `keep_hierarchy` on every unit and on the blocks a unit repeats (cgn_mxu_row, cgn_vpu_lane, cgn_vpu_dw_lane, cgn_beam_softmax, cgn_beam_search, cgn_beam_queue). gate_synth.tcl replaces the timing-driven ABC script with gate_abc.script (`strash`, `&nf`), which took 5 s on a decoder queue against about 10 minutes. The 4,096-bit limit on flop arrays is kept. The netlist is therefore not the one that layout uses. The targets are given in the table below.
@@ -238,7 +240,7 @@ Release 1.0 is not declared, because not every unit has passed `make pnr`. The o
 - The macro columns of cgn_beam and cgn_spad have not been taken through placement. Those of cgn_vpu place legally and global-route without overflow before clock tree synthesis, but have not been routed with a clock tree and hold buffers.
 - `check_power_grid` fails on the floorplan of cgn_beam on unplaced tie cells.
 - The rest of cgn_vpu has 7,952 data endpoints below the 30 ps hold margin at BC after placement. 1,315 are zero-logic writes into register files, whose models ask 50 ps of hold, and 5,389 are load-enable loops of a flop onto itself. Its clock tree synthesis and hold repair have not been run.
-- The rest of cgn_vpu is 58,241 cells at placement, above the 51,529 of cgn_trace, the largest design routed here. 5,376 of its flops stage parameter records and weights that register files already hold at this configuration.
+- The rest of cgn_vpu was 58,241 cells at placement on 0426c58, above the 51,529 of cgn_trace, the largest design routed here. The 5,376 staging flops behind most of that growth are gone at this configuration since 25ffd9d, which leaves an estimated 42,000 cells, but the rest has not been laid out again.
 - The rest of cgn_sig ends detailed routing at +19 ps of BC hold, inside the 30 ps margin, because nothing repairs hold after routing.
 - cgn_vpu is above cgn_mxu, with 203,632 cells in its lanes alone, because the depthwise engine keeps its own requantizers for throughput.
 - Nothing repairs hold after detailed routing, and routed BC hold ends as low as +17 ps (cgn_trace), inside the 30 ps margin.
