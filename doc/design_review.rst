@@ -178,3 +178,32 @@ input is not the previous layer's output in place. The case is given in the foll
      - High
      - A layer follows the previous layer block by block only when its input base equals the previous output base. Any other DWPW layer holds its depthwise need at the whole previous layer, as a convolution already did.
      - ``seq`` unit test (depthwise reads checked against the rows the previous layer still has to post, directed offset program at both configurations)
+
+7 Review of the Unit Bodies
+===========================
+
+The RTL of cgn_beam, cgn_trace, cgn_vpu, cgn_mxu, cgn_mtab, cgn_sig, cgn_dma and cgn_spad was read module by module
+against the Architecture, Interface and Decoder Lanes Specifications, looking for data corruption and hangs. Every
+suspected fault was first written as a directed case in the unit testbench. All but one passed on the RTL as it
+stood, and they stay in the testbenches (Verification Plan, sections 2.1 and 4). The one failing case is given in the
+following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 20
+     - The weight tile loader of cgn_mxu wrapped its row counter at the width of the register, not at the last row. On an array 12 wide each tile after the first started at row 12 and filled its bank only after 16 rows, so the sums were wrong from the first vector and the pass hung. cgn_mxu alone accepts any width that is a multiple of 4, while cgn_seq_setup, cgn_dma_tile and cgn_mtab_check stop the simulation unless ArrayDim is a power of two, so neither build was affected.
+     - Low
+     - The counter wraps at the last row. Arrays of 16 and 64 rows keep the same logic.
+     - ``mxu`` unit test (12-wide array beside the 16- and 64-wide ones)
+
+The review left the following observations, which are not faults. The output buffer of cgn_mxu and, at 16 lanes, the
+direct parameter reads of cgn_vpu rely on a register file keeping its read data while no read is enabled, which the
+register-file models do. A shift byte above 63, outside the specified range, is taken modulo 64 by the lanes. The
+idle output of cgn_dma does not count beats waiting in its read buffers, which is harmless only because the clients
+that own them are busy while they wait.
