@@ -161,15 +161,20 @@ following table (`syn/README.md`, section 1).
 
 The units and blocks that `make pnr` has routed at the place-and-route size with the present constraints are given in
 the following table. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace (one lane) were laid out whole, and cgn_sig
-in parts, its block cgn_sig_hist first and then the rest around the block's abstract. The other rows are blocks of
+and cgn_spad in parts, each block first and then the rest around the block's abstract. The other rows are blocks of
 larger units, routed on M2 to M5 (`syn/README.md`). Slack is that of data paths, and the RTL column names the commit
 of main that was routed.
 
 Every row routes the synthesized RTL of the present commit. Between the commit of each row and now, the RTL of those
-units changed only in assertions, in comments, in the simulation-only hand-off checker of cgn_sig and in the way
-cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values. The routes of cgn_cmd, cgn_seq and
+units changed only in assertions, in comments, in the simulation-only hand-off checker of cgn_sig, in the way
+cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values, and in cgn_trace by one
+expression of the logit bank release, rewritten with the same terms (`(A && S) || (B && S) || (C && S) || D` as
+`((A || B || C) && S) || D`), which was not laid out again. The routes of cgn_cmd, cgn_seq and
 cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The detailed route of cgn_trace peaked at
-22.1 GB, so it must run alone on a machine of 24 GB.
+22.1 GB, so it must run alone on a machine of 24 GB. The detailed route of the rest of cgn_spad peaked at 20.1 GB. Its first
+run was ended by the machine's out-of-memory killer at 12.4 GB in detailed routing beside the route of cgn_dma_tile,
+and it was resumed from its stored global route. The resumed detailed route took 78 minutes on four threads, 16 of
+them held while the route of cgn_dma_tile ended.
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
@@ -182,9 +187,10 @@ cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The det
 | cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_mxu_row | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu_acc | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
-| cgn_dma_tile | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | a2a429a | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
-| cgn_dma_wr | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | a2a429a | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
-| cgn_spad_win | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | ff92f81 | `make pnr UNIT=cgn_spad_win NUM_CORES=2` |
+| cgn_dma_tile | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | 88692eb | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
+| cgn_dma_wr | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | 88692eb | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
+| cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
+| cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
 | cgn_vpu_lane | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | 8750d4e | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
 | cgn_vpu_dw_lane | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | 13c2600 | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
 
@@ -202,10 +208,12 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 ## 5 Known issues
 
 - Layout is incomplete, so release 1.0 is not declared. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace pass
-  whole and cgn_sig passes in parts, but the rests of cgn_mxu, cgn_dma, cgn_beam, cgn_spad and cgn_vpu and the blocks
-  cgn_beam_search and cgn_beam_queue have not been routed, and cgn_top has not been laid out as a whole. The rest of
-  cgn_dma reaches global routing, the rest of cgn_vpu and cgn_beam_search reach placement, the rests of cgn_beam and
-  cgn_spad reach floorplan, and cgn_beam_queue has no finished detailed route (`syn/README.md`, sections 4 and 6).
+  whole and cgn_sig and cgn_spad pass in parts, but the rests of cgn_mxu, cgn_dma, cgn_beam and cgn_vpu and the
+  blocks cgn_beam_search and cgn_beam_queue have not been routed, and cgn_top has not been laid out as a whole. The
+  rest of cgn_dma reaches global routing with no overflow on 88692eb (+643/+77 ps WC and +775/+29 ps BC), and its
+  detailed route, which would follow the 20 GB route of cgn_spad on this machine, was stopped before it began so
+  that CI could run alone. The rest of cgn_vpu (on older RTL) and cgn_beam_search reach placement, the rest of
+  cgn_beam reaches floorplan, and cgn_beam_queue has no finished detailed route (`syn/README.md`, sections 4 and 6).
 - The rest of cgn_mxu passes clock tree synthesis with 9,474 hold buffers for its registers
   (`make pnr UNIT=cgn_mxu PNR_STAGE=grt PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2`, stage 4_cts, +106 ps setup
   and +29 ps hold at WC, +30 ps hold at BC). About 6,000 of them are needed even at zero skew, because a stage of the

@@ -97,11 +97,11 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_mxu_row (block) | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu_acc (block) | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
 | cgn_mxu, rest | 16,800 | 2,558.3 (standard cells) | 20 | +106 | +29 | +694 | +30 | | Clock tree synthesis; global route in overflow | 0426c58, present | `make pnr UNIT=cgn_mxu PNR_STAGE=grt PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` |
-| cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | Passed | a2a429a, present | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
-| cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | Passed | a2a429a, present | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
-| cgn_dma, rest | 41,635 | 5,099.0 (standard cells) | 23 | +643 | +77 | +775 | +28 | | Global route; figures at clock tree synthesis | not recorded | `make pnr UNIT=cgn_dma PNR_STAGE=cts NUM_CORES=2` |
-| cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | Passed | ff92f81, present | `make pnr UNIT=cgn_spad_win NUM_CORES=2` |
-| cgn_spad, rest | 27,441 | | 65 | | | | | | Floorplan | 67be77b, present | `make pnr UNIT=cgn_spad PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
+| cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_dma NUM_CORES=2` (block stage) |
+| cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_dma NUM_CORES=2` (block stage) |
+| cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +643 | +77 | +775 | +29 | | Global route, no overflow; detailed route not run | 88692eb, present | `make pnr UNIT=cgn_dma NUM_CORES=6` (stopped at detailed route) |
+| cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3` (block stage) |
+| cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3`, detailed route resumed with `PNR_BLOCK_KEEP=1 NUM_CORES=4` |
 | cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | Passed | 8750d4e, present | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
 | cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | Passed | 13c2600, present | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
 | cgn_vpu, rest | 58,241 | 96,920.8 | 100 | | | | | | Placement | 0426c58, present | `make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=1` |
@@ -229,15 +229,16 @@ The latest runs, on the RTL of f76566e with NUM_CORES=1, JOBS=1 and the 7 GB cap
 
 Release 1.0 is not declared, because not every unit has passed `make pnr`. The open points are listed below.
 
-- cgn_top has not been laid out as a whole, and cgn_sig is the only unit in parts that has passed.
+- cgn_top has not been laid out as a whole, and cgn_sig and cgn_spad are the only units in parts that have passed.
 - The rest of cgn_mxu passes clock tree synthesis only with 9,474 hold buffers for 4,110 registers. About 6,000 of them are set by the hold budget of a skew-chain stage (25 ps uncertainty and 30 ps margin against 49 ps from clock to output at BC) and would remain at zero skew, and no tree setting tried went below 9,474 (section 4).
 - In the rest of cgn_mxu 14 of the 20 block clock pins have no leaf buffer and hang on a chain of long-wire buffers from `repair_clock_nets`. The three upper accumulator groups share one of them and are clocked at 677 to 843 ps at BC against 564 ps for group 0. Only the three pairs of row clock pins 4.1 um apart form macro clusters, so `-macro_clustering_max_diameter 5` changes nothing.
 - Global routing of the rest of cgn_mxu has not finished. On 0426c58 it was stopped in its overflow iterations at iteration 25 of 30 after about 75 minutes, when the run was ended, each iteration taking longer than the one before, with the overflow reported at 12,989 after 5 iterations, 11,159 after 10, 7,136 after 15, 5,517 after 20 and 1,884 after 25, almost all on the nets between rows.
 - The pins of cgn_mxu_row are placed by its own run on all four edges (psum_i has 102 pins on the right, 83 at the bottom, 75 at the top and 60 on the left), and the macro placer sets the 16 rows in a snake in which rows 5 and 6 and rows 11 and 12 are not neighbours. Many of the 454 nets between consecutive rows therefore run across other rows, where only M6 and M7 are free.
-- The rest of cgn_dma has not been detailed-routed, and its two block clock pins hang without a leaf buffer at about 200 ps slew.
+- The rest of cgn_dma has not been detailed-routed, and its two block clock pins hang without a leaf buffer at about 200 ps slew. On 88692eb it again reached global routing with no overflow and the same slack, and its detailed route was stopped before it began, because it would have followed the 20 GB detailed route of cgn_spad and left no time for CI.
+- The detailed route of the rest of cgn_spad peaked at 20.1 GB, and its routed BC hold ends at +10 ps on `win_cmd_i[16]` to the block pin `u_win/cmd_i[16]`, a path with no logic, inside the 30 ps margin.
 - The detailed route of cgn_beam_queue has been started four times from its stored global route and never finished, once ended by the out-of-memory killer at 7.0 GB.
 - cgn_beam_search has reached placement only, and at 34,848 cells it is at the top of what one run can route here.
-- The macro columns of cgn_beam and cgn_spad have not been taken through placement. Those of cgn_vpu place legally and global-route without overflow before clock tree synthesis, but have not been routed with a clock tree and hold buffers.
+- The macro columns of cgn_beam have not been taken through placement. Those of cgn_spad route with 0 DRC. Those of cgn_vpu place legally and global-route without overflow before clock tree synthesis, but have not been routed with a clock tree and hold buffers.
 - `check_power_grid` fails on the floorplan of cgn_beam on unplaced tie cells.
 - The rest of cgn_vpu has 7,952 data endpoints below the 30 ps hold margin at BC after placement. 1,315 are zero-logic writes into register files, whose models ask 50 ps of hold, and 5,389 are load-enable loops of a flop onto itself. Its clock tree synthesis and hold repair have not been run.
 - The rest of cgn_vpu was 58,241 cells at placement on 0426c58, above the 51,529 of cgn_trace, the largest design routed here. The 5,376 staging flops behind most of that growth are gone at this configuration since 25ffd9d, which leaves an estimated 42,000 cells, but the rest has not been laid out again.
