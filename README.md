@@ -197,7 +197,8 @@ them held while the route of cgn_dma_tile ended.
 ### 4.5 Gate level
 
 The gate-level runs of the following table used the netlist of cgn_top_pnr from the flow's own synthesis
-(`syn/README.md`, section 5).
+(`syn/README.md`, section 5). They were not repeated after the RTL changes of cgn_vpu, cgn_mxu, cgn_trace and cgn_beam_search
+that followed f76566e.
 
 | Run | Result | Target | RTL | Make target |
 |-----|--------|--------|-----|-------------|

@@ -217,7 +217,7 @@ The gate-level runs take the netlist of cgn_top_pnr at the place-and-route confi
 
 Verilator uses the flip-flops of dv/gate/cgn_gate_flops.v, because it does not evaluate the UDP tables of the PDK sequential models. Each simulator build and run is capped at `GATE_MEM_LIMIT` of address space (7,000,000 KB by default) and each step at `GATE_TIMEOUT` (5,400 s by default). A target fails on a missing tool, netlist, cell model, Liberty or testbench file, on a crash or time-out, and when the testbench reports a failure or no pass.
 
-The latest runs, on the RTL of f76566e with NUM_CORES=1, JOBS=1 and the 7 GB cap beside a detailed route, gave the figures in the table below. Later commits change no synthesized RTL.
+The latest runs, on the RTL of f76566e with NUM_CORES=1, JOBS=1 and the 7 GB cap beside a detailed route, gave the figures in the table below. Since then the synthesized RTL of cgn_vpu (direct parameter reads at 16 lanes), cgn_mxu (the row counter wrap), cgn_trace (one rewritten expression) and cgn_beam_search (one renamed register) has changed, and the gate-level runs were not repeated.
 
 | Target | Result | Time | Peak memory | RTL |
 |---|---|---:|---:|---|
