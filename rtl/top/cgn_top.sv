@@ -38,7 +38,7 @@ module cgn_top
   // Inter-unit nets
   // ---------------------------------------------------------------------------
 
-  // regs to cmd
+  // regs and cmd
   logic              enable;
   dram_addr_t        sq_base;
   logic [15:0]       sq_size;
@@ -48,8 +48,8 @@ module cgn_top
   logic [15:0]       cq_size;
   logic [15:0]       cq_head;
   logic              cq_reset;
-  logic [BeamWidth-1:0] shadow_beam;
-  logic [15:0]       shadow_mad_floor;
+  logic [BeamWidth-1:0] active_beam;
+  logic [15:0]       active_mad_floor;
   logic [15:0]       sq_head;
   logic [15:0]       cq_tail;
   logic              cmd_halted;
@@ -59,7 +59,7 @@ module cgn_top
   cgn_cpl_t          cpl_event;
   logic              fatal_event;
 
-  // regs to mtab
+  // regs and mtab
   logic              slot_cmd_valid;
   cgn_slot_cmd_e     slot_cmd_op;
   logic [7:0]        slot_cmd_slot;
@@ -72,17 +72,17 @@ module cgn_top
   logic              evt_slot_done;
   logic              evt_slot_empty;
 
-  // mtab views
+  // slot views
   cgn_slot_info_t    slot_info [NumSlots];
   logic [NumSlots-1:0] slot_ok;
 
-  // cmd to mtab
+  // slot references
   logic              acq_valid;
   slot_id_t          acq_slot;
   logic              rel_valid;
   slot_id_t          rel_slot;
 
-  // cmd to sig
+  // cmd and sig
   logic              chunk_valid;
   cgn_ctx_t          chunk;
   logic              chunk_ready;
@@ -91,7 +91,7 @@ module cgn_top
   logic              raw_free_valid;
   logic [RawAreaWidth-1:0] raw_free_area;
 
-  // sig to seq
+  // sig and seq
   logic              in_valid;
   cgn_ctx_t          in_chunk;
   logic              in_ready;
@@ -246,12 +246,14 @@ module cgn_top
   logic              dw_done;
   logic              vpu_idle;
 
+  // logits to the lanes
   logic              logit_valid;
   logic [LaneWidth-1:0] logit_lane;
   logic              logit_bank;
   logic [FrameWidth-2:0] logit_frame;
   logic [NumClasses*LogitWidth-1:0] logit_data;
 
+  // sequencer status
   logic              seq_idle;
   logic [1:0]        perf_class;
   logic              perf_dw_wait;
@@ -278,8 +280,8 @@ module cgn_top
     .cq_size_o            (cq_size),
     .cq_head_o            (cq_head),
     .cq_reset_o           (cq_reset),
-    .beam_o               (shadow_beam),
-    .mad_floor_o          (shadow_mad_floor),
+    .beam_o               (active_beam),
+    .mad_floor_o          (active_mad_floor),
     .sq_head_i            (sq_head),
     .cq_tail_i            (cq_tail),
     .halted_i             (cmd_halted),
@@ -366,8 +368,8 @@ module cgn_top
     .cq_size_i         (cq_size),
     .cq_head_i         (cq_head),
     .cq_reset_i        (cq_reset),
-    .beam_i            (shadow_beam),
-    .mad_floor_i       (shadow_mad_floor),
+    .beam_i            (active_beam),
+    .mad_floor_i       (active_mad_floor),
     .sq_head_o         (sq_head),
     .cq_tail_o         (cq_tail),
     .halted_o          (cmd_halted),
@@ -718,7 +720,7 @@ module cgn_top
     ) u_beam (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .logit_valid_i    (logit_valid && (logit_lane == LaneWidth'(lane))),
+      .logit_valid_i    (logit_valid && (logit_lane == LaneWidth'(unsigned'(lane)))),
       .logit_bank_i     (logit_bank),
       .logit_frame_i    (logit_frame),
       .logit_data_i     (logit_data),
