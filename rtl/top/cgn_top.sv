@@ -109,7 +109,6 @@ module cgn_top
   logic [NumLanes-1:0] bank_free_bank;
   logic [NumLanes-1:0] lane_done_valid;
   cgn_lane_done_t    lane_done [NumLanes];
-  logic [Cfg.RobDepth-1:0] ctx_err;
 
   // dma clients
   logic              desc_req_valid;
@@ -167,9 +166,12 @@ module cgn_top
   cgn_dma_wrsp_t     res_wrsp [NumLanes];
   logic [NumLanes-1:0] res_wrsp_ready;
 
+  logic              dma_idle;
+
+  // chunk bus errors
   logic              bus_err_valid;
   ctx_id_t           bus_err_ctx;
-  logic              dma_idle;
+  logic [Cfg.RobDepth-1:0] ctx_err;
 
   // program and quality reads
   logic              prog_req_valid;
