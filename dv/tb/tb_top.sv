@@ -178,6 +178,33 @@ module tb_top;
     );
   end
 
+  logic [Cfg.NumLanes-1:0] lane_active;
+
+  for (genvar lane = 0; lane < Cfg.NumLanes; lane++) begin : g_lane_active
+    assign lane_active[lane] = u_dut.g_lane[lane].bp_we || u_dut.g_lane[lane].dec_done_valid
+                            || u_dut.g_lane[lane].lp_rd_valid || u_dut.qual_req_valid[lane]
+                            || u_dut.res_req_valid[lane] || u_dut.res_wdat_valid[lane]
+                            || u_dut.bank_free_valid[lane] || u_dut.lane_done_valid[lane];
+  end
+
+  cgn_tb_idle_mon #(
+      .Cfg(Cfg)
+  ) u_idle_mon (
+      .clk_i             (tb_if.clk_i),
+      .rst_ni            (u_dut.rst_n),
+      .status_idle_i     (u_dut.u_regs.status_idle),
+      .mxu_idle_i        (u_dut.mxu_idle),
+      .vpu_idle_i        (u_dut.vpu_idle),
+      .chunk_valid_i     (u_dut.chunk_valid),
+      .in_valid_i        (u_dut.in_valid),
+      .pass_valid_i      (u_dut.pass_valid),
+      .post_valid_i      (u_dut.post_valid),
+      .dw_valid_i        (u_dut.dw_valid),
+      .logit_valid_i     (u_dut.logit_valid),
+      .lane_start_valid_i(u_dut.lane_start_valid),
+      .lane_active_i     (lane_active)
+  );
+
   // Array pass commands and completion writes, for perf
   initial begin
     forever begin
