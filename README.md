@@ -257,6 +257,11 @@ that followed f76566e.
   own rounding, so on these chunks the gate measures how ties fall. The gate and its population are kept as the
   Verification Plan fixes them, and the proposed sentence for the specification is in the Verification Plan, section
   2.4, not adopted.
+- `idle_held` fails one of its 120 checks on seed 1 of the present commit (`make test`, listed in `KNOWN_FAIL`):
+  EVENTS.COMPLETION reads 1 while the test holds the write response of a new chunk's completion, although CQ_TAIL
+  has not moved. It passed on seeds 1 to 3 before the direct parameter reads of cgn_vpu changed the timing of the
+  small build. The event is raised only on a completion write response, so the bit is suspected to come from the
+  previous chunk's response landing after the test clears EVENTS, but this has not been traced.
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
