@@ -259,8 +259,8 @@ that followed f76566e.
   2.4, not adopted.
 - `idle_held` fails one of its 120 checks on seed 1 of the present commit (`make test`, listed in `KNOWN_FAIL`):
   EVENTS.COMPLETION reads 1 while the test holds the write response of a new chunk's completion, although CQ_TAIL
-  has not moved. It passed on seeds 1 to 3 before the direct parameter reads of cgn_vpu changed the timing of the
-  small build. The event is raised only on a completion write response, so the bit is suspected to come from the
+  has not moved. It passed on seeds 1 to 3 when it was written on 88692eb, before the RTL changes of cgn_vpu, cgn_mxu,
+  cgn_trace and cgn_top that followed. The event is raised only on a completion write response, so the bit is suspected to come from the
   previous chunk's response landing after the test clears EVENTS, but this has not been traced.
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
