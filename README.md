@@ -109,14 +109,14 @@ are given in the following table.
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
 | Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.00 % | <= 10 % | `make test` (`slot_swap`, default build) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
-| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 651 of 670 (97.16 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
-| Margins of the 19 float64 misses in that run | eight negative and one zero, seven from 2e-9 to 0.0052 nats, three of 0.15, 0.30 and 1.19 nats | reported | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 12,831 of 12,831 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,326 of 5,331), 99.8 % branches (1,364 of 1,367); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
+| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 730 of 755 (96.69 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Margins of the 25 float64 misses in that run | eleven negative and four zero, seven from 3e-16 to 1.4e-8 nats, three of 0.069, 0.30 and 0.73 nats | reported | `make test` (`numpy`, `beam_check.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 13,411 of 13,411 | all | `make test` (`numpy`, `check_conv.py`) |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.8 % lines (5,327 of 5,339), 99.6 % branches (1,364 of 1,370); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
 | cgn_dma requests of every client ending at 2^40 and one beat past it, and the request counters of cgn_dma at and one past their bounds, one simulation per case | 24 of 24 cases, each run past a bound reporting its own assertion by name | every case | `make unit-run-dma_bounds` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
-| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (207a7c9) | 22.8 min, every check passed; CPU time not recorded | aim of 30 min | `.ci/run` |
-| Peak of the summed resident memory of every process of that run | 13.2 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
+| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (2c1f793) | 25.8 min, every check passed, `make test` 97 passed, 0 failed, 2 known failures (`numpy_beam`, `small_idle_held`) | aim of 30 min | `.ci/run` |
+| Peak of the summed resident memory of every process of that run | 12.3 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
 
 ### 4.2 Formal
 
@@ -245,18 +245,22 @@ that followed f76566e.
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
 - No top-level test holds off an INT8 write of cgn_sig (0 of 72 hand-offs in `b2b_stage`), so
   `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
-- The float64 decoder check misses its gate after the log-softmax change, 651 of 670 (97.2 %) against 98 %
-  (`.ci/run` of 207a7c9, `make test`), and `numpy_beam` stays in `KNOWN_FAIL`. Of the 19 misses, nine have negative
-  margins (the lane found the likelier prefix) or zero, and seven positive margins are below 0.006 nats. The three
-  larger ones, 0.15 nats (`array_counters`) and 0.30 and 1.19 nats (`raw_areas`), were traced frame by frame with
-  `dv/py/beam_trace.py` on the dump of that run. In each, a group of candidates with equal Q5.16 scores reaches past
-  place 8 on a frame where several classes share the largest logit, and the lane keeps the members offered first, as
-  the Decoder Lanes Specification, section 3.6, requires. The float64 search separates them by 8e-14 to 2e-9 nats.
-  Exact log-probabilities, an exact log-add or no saturation leave the lane's bases unchanged, and a search in 60
-  decimal digits ends on bases 1.4 to 30.4 nats less likely than the lane's. The float64 search itself resolves such ties by its
-  own rounding, so on these chunks the gate measures how ties fall. The gate and its population are kept as the
-  Verification Plan fixes them, and the proposed sentence for the specification is in the Verification Plan, section
-  2.4, not adopted.
+- The float64 decoder check misses its gate, 730 of 755 (96.7 %) against 98 % (`.ci/run` of 2c1f793, `make test`),
+  and `numpy_beam` stays in `KNOWN_FAIL`. Of the 25 misses, eleven have negative margins (the lane found the likelier
+  prefix), four zero and seven below 1.5e-8 nats. On the dump of 207a7c9 the three larger misses of that run, 0.15 nats
+  (`array_counters`) and 0.30 and 1.19 nats (`raw_areas`), were traced frame by frame with `dv/py/beam_trace.py`. In
+  each, a group of candidates with equal Q5.16 scores reaches past place 8 on a frame where several classes share the
+  largest logit, and the lane keeps the members offered first, as the Decoder Lanes Specification, section 3.6,
+  requires. The float64 search separates them by 8e-14 to 2e-9 nats. Exact log-probabilities, an exact log-add or no
+  saturation leave the lane's bases unchanged, and a search in 60 decimal digits ends on bases 1.4 to 30.4 nats less
+  likely than the lane's. The float64 search itself resolves such ties by its own rounding, so on these chunks the
+  gate measures how ties fall. The chunks of the small tests changed with the testbench's random streams in 2c1f793,
+  and of its three larger misses (0.069 nats in `idle_held`, 0.30 and 0.73 nats in `raw_areas`) only the 0.30 nats
+  chunk is one of those traced. The gate and its population are kept as the Verification Plan fixes them, and the
+  proposed sentence for the specification is in the Verification Plan, section 2.4, not adopted.
+- `make coverage` of 2c1f793 no longer hits seven lines and three branches of cgn_vpu_lane (line 51, `round_const` with
+  a zero shift, and lines 97 to 109, the saturating arms of `sat8` and `sat16`), which earlier runs hit. The drop has not
+  been traced.
 - `idle_held` fails one of its 120 checks on seed 1 of the present commit (`make test`, listed in `KNOWN_FAIL`):
   EVENTS.COMPLETION reads 1 while the test holds the write response of a new chunk's completion, although CQ_TAIL
   has not moved. It passed on seeds 1 to 3 when it was written on 88692eb, before the RTL changes of cgn_vpu, cgn_mxu,
