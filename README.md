@@ -76,8 +76,9 @@ OpenROAD flow for the synthesis, layout and gate-level targets. The make targets
 | `make gate-smoke`     | The `smoke` test on that netlist in Verilator                                   |
 | `make gate-xcheck`    | Reset of that netlist from X in Icarus Verilog, every control output checked    |
 
-`make test` ends with a `N passed, M failed, K skipped` line. A test named in `KNOWN_FAIL` (today `numpy_beam` and `small_idle_held`,
-listed under known issues) still runs, but its failure is counted as skipped and does not fail the target.
+`make test` ends with a `N passed, M failed, K skipped` line. A test named in `KNOWN_FAIL` (today `numpy_beam` and
+`small_idle_held`, listed under known issues) still runs, but its failure is counted as skipped and does not fail the
+target.
 
 CI runs `.ci/run`, which installs make, g++, Python 3, NumPy and ccache where they are missing, checks for Verilator 5,
 slang and Yosys, and calls `make -j8 ci`. The `ci` target holds `lint`, `elab`, `test`, `formal`, `coverage` and
