@@ -32,6 +32,10 @@ package cgn_beam_pkg;
   localparam logp_t LogZero = logp_t'(-262144);
   localparam logp_t LogMax = logp_t'(262143);
 
+  // ln of the class count, the largest log-softmax normalizer
+  localparam logp_t LogClasses =
+      logp_t'($rtoi($ln(real'(cgn_pkg::NumClasses)) * real'(2 ** LogpFraction) + 0.5));
+
   localparam score_t ScoreZero = score_t'(-2097152);
   localparam score_t ScoreOne = score_t'(0);
   localparam score_t ScoreMax = score_t'(2097151);

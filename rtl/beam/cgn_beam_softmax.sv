@@ -230,10 +230,10 @@ module cgn_beam_softmax
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> idle_o && !y_valid_o);
 
-  // The largest offset is 0, so the normalizer stays within 0 to ln 5
+  // The largest offset is 0, so the normalizer stays within 0 to ln NumClasses
   a_normalizer_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_q[Latency-1] |-> $signed(partial[ChainSteps]) >= 0 && $signed(partial[ChainSteps]) <= 13185);
+    valid_q[Latency-1] |-> $signed(partial[ChainSteps]) >= 0 && $signed(partial[ChainSteps]) <= LogClasses);
 
   a_credit_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
