@@ -192,18 +192,27 @@ reset.
 The event flags are given in the following table. A flag is set by its event and cleared by writing 1 to it. irq_o is
 high while any flag is set whose enable bit is set.
 
-=====  ==============  =================================================================
+=====  ==============  ==========================================================================
 Bit    Name            Set when
-=====  ==============  =================================================================
-0      COMPLETION      A completion entry has been written
-1      ERROR           A completion entry with a status other than OK has been written
-2      FATAL           A completion write received an error response
+=====  ==============  ==========================================================================
+0      COMPLETION      A completion write receives an OKAY response (section 5.2)
+1      ERROR           A completion write of a status other than OK receives an OKAY response
+2      FATAL           A completion write receives an SLVERR or DECERR response
 3      SLOT_DONE       A LOAD or VERIFY has ended, whatever its result
 4      SLOT_REFUSED    A slot command was refused
 5      SLOT_EMPTY      A RETIRE or ERASE has left a slot EMPTY (also an ERASE of an EMPTY slot)
-=====  ==============  =================================================================
+=====  ==============  ==========================================================================
 
-An event in the same cycle as a write of 1 to its flag leaves the flag set.
+Each event counts in one cycle, its event cycle E. From then on the flag reads as set in every read whose AR
+handshake is in cycle E or later, until a write of 1 clears it, and with its enable bit set irq_o is high from cycle
+E + 1. The event cycles of COMPLETION, ERROR and FATAL are given in section 5.2.
+
+The register port takes the AW and W of a write together in one cycle C and raises BVALID in cycle C + 1. A write of
+1 to a flag takes effect in cycle C, not at its response. It clears the events of cycle C - 1 and earlier, so a read
+whose AR handshake is in cycle C or later, including a read taken with the write, shows them cleared. An event in
+the same cycle as a write of 1 to its flag, that is with E equal to C, leaves the flag set, as does every later event.
+With the enable bits unchanged, irq_o is high in cycle t exactly when a read whose AR handshake is in cycle t - 1 would
+show an enabled flag set, so a write of 1 in cycle C that clears the last enabled flag lowers irq_o in cycle C + 1.
 
 4.5 Counters
 ------------
@@ -290,6 +299,43 @@ A completion with status SLOT or PARAM carries tag, status, flags and slot, and 
 carries only the status and the phase. A BUS completion carries tag, status, flags, slot, median, MAD and saturations
 when the samples were read, and zero bases and frames. When a sample beat itself failed, median, MAD and saturations
 are computed from the data returned with the error and carry no meaning.
+
+Each entry is written as one burst of one beat with ID 10. The B handshake of that burst, in the cycle N in which
+BVALID is high with BID 10, is the only port event that advances CQ_TAIL or raises COMPLETION, ERROR or FATAL. The
+AW and W handshakes of the entry and the responses of other IDs change neither. BREADY is held high outside reset.
+The effects of the B handshake are given in the following table. A register is shown from the given cycle on, that
+is by every read whose AR handshake is in that cycle or later, and an event cycle is as defined in section 4.4.
+
+==================  ===========================================================================  ==============
+BRESP               Effect                                                                       Cycle
+==================  ===========================================================================  ==============
+OKAY                CQ_TAIL shown advanced by one, to zero after CQ_SIZE - 1                     N + 2
+OKAY                COMPLETION, ERROR for a status other than OK, and the completion counters    N + 3 (event)
+                    (section 4.5)
+SLVERR or DECERR    STATUS.HALTED and CQ_ERR_INDEX shown (section 4.3)                           N + 2
+SLVERR or DECERR    FATAL                                                                        N + 3 (event)
+SLVERR or DECERR    CQ_TAIL, COMPLETION, ERROR and the counters stay as they were                —
+==================  ===========================================================================  ==============
+
+CQ_TAIL thus moves one cycle before COMPLETION is raised, so a read never shows COMPLETION set for an entry that
+CQ_TAIL does not yet show. A read of CQ_TAIL that shows the entry returns its R response in cycle N + 4 or later,
+so a write of 1 to COMPLETION made after that response always clears the entry's event. An entry whose event a write
+has cleared is shown in CQ_TAIL by every read taken in or after the cycle of the write, so software that clears
+COMPLETION before it reads CQ_TAIL misses no entry.
+
+A write of 1 to COMPLETION taken in cycle C meets a completion whose B handshake is near it as given in the
+following table.
+
+============  ===========  ==========================================================================
+B handshake   Event cycle  COMPLETION after the write
+============  ===========  ==========================================================================
+C - 4         C - 1        Cleared
+C - 3         C            Set, shown with AR in C or later (the event in the cycle of the write)
+C - 2         C + 1        Cleared with AR in C, set with AR in C + 1 or later
+C - 1         C + 2        Cleared with AR in C to C + 1, set with AR in C + 2 or later
+C             C + 3        Cleared with AR in C to C + 2, set with AR in C + 3 or later
+C + 1         C + 4        Cleared with AR in C to C + 3, set with AR in C + 4 or later
+============  ===========  ==========================================================================
 
 6 Chunks
 ========

@@ -325,6 +325,8 @@ class cgn_tb_env;
       "cq_phase":    test_cq_phase();
       "fetch_stop":  test_fetch_stop();
       "halt_desc":   test_halt_desc();
+      "requant_rails": test_requant_rails();
+      "cpl_clear":   test_cpl_clear();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -347,5 +349,7 @@ class cgn_tb_env;
   `include "cgn_tb_tests_rules.svh"
   `include "cgn_tb_tests_order.svh"
   `include "cgn_tb_tests_hold.svh"
+  `include "cgn_tb_tests_rails.svh"
+  `include "cgn_tb_tests_events.svh"
 
 endclass

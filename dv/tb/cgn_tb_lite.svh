@@ -85,10 +85,11 @@ class cgn_tb_lite;
           side.aw_cycle = vif.cycle;
           req.ar_valid  = 0;
         end else if (req.r_ready && rsp.r_valid && side_read) begin
-          side.resp  = rsp.r.resp;
-          side.rdata = rsp.r.data;
-          side.done  = 1;
-          side       = null;
+          side.resp       = rsp.r.resp;
+          side.rdata      = rsp.r.data;
+          side.done       = 1;
+          side.done_cycle = vif.cycle;
+          side            = null;
         end
       end
 
@@ -108,14 +109,16 @@ class cgn_tb_lite;
           req.ar_valid    = 0;
         end
         if (req.b_ready && rsp.b_valid) begin
-          current.resp = rsp.b_resp;
-          current.done = 1;
-          current      = null;
+          current.resp       = rsp.b_resp;
+          current.done       = 1;
+          current.done_cycle = vif.cycle;
+          current            = null;
         end else if (req.r_ready && rsp.r_valid && !side_read) begin
-          current.resp  = rsp.r.resp;
-          current.rdata = rsp.r.data;
-          current.done  = 1;
-          current       = null;
+          current.resp       = rsp.r.resp;
+          current.rdata      = rsp.r.data;
+          current.done       = 1;
+          current.done_cycle = vif.cycle;
+          current            = null;
         end
       end
     end
@@ -133,6 +136,9 @@ class cgn_tb_lite;
     req.b_ready = no_delay || ($urandom_range(99, 0) < ready_percent);
     req.r_ready = no_delay || ($urandom_range(99, 0) < ready_percent);
     if (current == null) return;
+
+    // A timed access raises its valid signals in cycle issue_at and not before.
+    if (current.issue_at != 0 && vif.cycle + 1 < current.issue_at) return;
 
     if (wait_cycles > 0) begin
       wait_cycles--;
@@ -333,6 +339,22 @@ class cgn_tb_lite;
     op.w_skew = 0;
     queue.push_back(op);
     return op;
+  endfunction
+
+  // Raises AWVALID and WVALID together in cycle issue_at. The port must be free by then, so the
+  // caller waits for every earlier access first.
+  function cgn_tb_lite_op post_write_at(logic [31:0] addr, logic [31:0] data,
+                                        longint unsigned issue_at);
+    cgn_tb_lite_op op = make_op(1'b1, addr, data, 4'hF);
+    op.delay    = 0;
+    op.w_skew   = 0;
+    op.issue_at = issue_at;
+    queue.push_back(op);
+    return op;
+  endfunction
+
+  function bit idle();
+    return current == null && queue.size() == 0 && side == null && side_next == null;
   endfunction
 
   // Queues an access that is driven as soon as the coming cycle is out of reset.

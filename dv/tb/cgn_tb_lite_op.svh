@@ -19,4 +19,5 @@ class cgn_tb_lite_op;
   longint unsigned    aw_cycle;
   longint unsigned    w_cycle;
   longint unsigned    done_cycle;
+  longint unsigned    issue_at;
 endclass

@@ -79,6 +79,18 @@ task automatic hold_settle();
   tb_check(dram.idle(), "AXI transactions outstanding 20,000 cycles after the drain");
 endtask
 
+// The last completion raises COMPLETION a few cycles after its response at the port, so EVENTS is
+// cleared only after a read of CQ_TAIL has shown that completion.
+task automatic hold_wait_cq_tail(string when);
+  logic            [31:0] tail;
+  longint unsigned        limit = vif.cycle + 20000;
+  do begin
+    host.rd(RegCqTail, tail);
+  end while (32'(tail[15:0]) != host.cq_head && vif.cycle < limit);
+  tb_check(32'(tail[15:0]) == host.cq_head, $sformatf("CQ_TAIL %0d %s, expected %0d", tail[15:0], when,
+                                                      host.cq_head));
+endtask
+
 // Bursts of any ID that reached a refused ring placement
 function int unsigned hold_refused_bursts();
   int unsigned hits = 0;
@@ -134,6 +146,7 @@ task automatic test_idle_held();
   hold_settle();
 
   // Completion write response outstanding
+  hold_wait_cq_tail("before EVENTS is cleared");
   host.wr(RegEvents, 32'h3F);
   dram.b_hold_until[AxiIdCpl] = '1;
   submit(make_desc(0, $urandom_range(300, 40), 0), chunk);
