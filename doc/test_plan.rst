@@ -37,7 +37,9 @@ Name            Testbench                                      Scope
 ``dw``          ``dv/unit/dw/tb_cgn_dw.sv``                    Depthwise engine against the depthwise formula, every kernel
                                                                and dilation, narrow and wide maps, rate and overhead,
                                                                back-to-back command time, every word of a command
-                                                               written by its done pulse
+                                                               written by its done pulse, a rail layer whose results
+                                                               pass both INT8 rails, with and without a zero shift,
+                                                               each case counted
 ``dma``         ``dv/unit/dma/tb_cgn_dma.sv``                  AXI bursts, priorities, limits, error routing, held
                                                                clients
 ``dma_bounds``  ``dv/unit/dma/tb_cgn_dma_bounds.sv``           Every client's request ending at 2^40 and one beat past
@@ -63,7 +65,9 @@ Name            Testbench                                      Scope
                                                                every output byte of a post written by its done pulse,
                                                                a rerun after a reset with commands in flight, one lane
                                                                at the limits of sums, bias, multiplier, shift and
-                                                               residual
+                                                               residual, rail layers whose results pass both rails of
+                                                               INT8 and INT16, with and without a zero shift, each case
+                                                               counted
 ==============  =============================================  ===========================================================
 
 CI runs each unit testbench once, with ``+verilator+seed+<SEED>`` and ``+seed=<SEED>`` from the ``SEED`` of ``make``
@@ -196,6 +200,10 @@ Test                    Build            Scope
                                          read
 ``halt_desc``           small            A descriptor read waiting at AR when a completion write fails, with an
                                          error on its first entry
+``requant_rails``       small            Stem results past both INT8 rails and logits past both 16-bit rails
+                                         on the rail network (kind 13), shifts of 0 that clamp and that do not
+``cpl_clear``           small            A completion's B handshake placed from 4 cycles before to 1 cycle after
+                                         a W1C of COMPLETION, and an SLVERR response against a W1C of FATAL
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -560,7 +568,8 @@ Test                  Stimulus and expected result
                       by ERASE. STATUS.IDLE must read clear in every read over 3,000 cycles, and writes of
                       SQ_SIZE, SQ_BASE_LO, CQ_SIZE and CQ_BASE_HI must give SLVERR and leave every ring
                       register, SQ_TAIL and CQ_HEAD as they were. SQ_HEAD must not move when the held
-                      descriptor arrives. With the completion response held, CQ_TAIL must not advance and
+                      descriptor arrives. EVENTS is cleared only after a read of CQ_TAIL shows the last
+                      completion. With the completion response held, CQ_TAIL must not advance and
                       COMPLETION must stay clear, and both must follow the response. The aborted LOAD leaves
                       the slot EMPTY with load result running until its reads return and then ABORTED. Last,
                       the rings are moved at the clean point and chunks run on them, and no burst may reach
@@ -600,6 +609,38 @@ Test                  Stimulus and expected result
                       and no completion may be written, the entry behind must not be dispatched and SQ_HEAD
                       must not move. After ENABLE goes from 0 to 1 the failed completion is written again,
                       the DESC completion must follow at the next index, and the entry behind must run OK.
+``requant_rails``     Chunks of 3,072, 1,500 and 97 samples at width 8, 3,072 and 640 at width 32, and 7 and 1
+                      at width 1, on the rail network (kind 13). Their samples do not depend on the seed. They
+                      hold a level with offsets of 0, +-10, +-50, +-100, +-200, +-400, +-800 and +-3,000 for
+                      four samples each, so the MAD of the four longer chunks is 100 and their INT8 input takes
+                      the values 0, +-2, +-8, +-16, +-32, +-64, 127 and -128, each at a centre tap of the stem.
+                      Three seeded chunks of random-walk, full-scale and uniform samples follow at width 8.
+                      Every chunk must complete OK and match the model. From the model's requantized values q of
+                      the fixed chunks the test counts, per layer, the results whose q lies past the upper or
+                      the lower rail and which land on that rail, the results inside the rails, and both on
+                      channels whose shift in the weight image is 0. A hidden layer must have results past both
+                      INT8 rails, the final layer logits past +32,767 and past -32,768, every layer results
+                      inside the rails, and one layer results of shift 0 both clamped and inside.
+``cpl_clear``         Each trial holds the write response of one completion and releases it so that its B
+                      handshake N comes 4, 3, 2 or 1 cycles before, in, or 1 cycle after the cycle C in which
+                      a W1C of COMPLETION is taken. The event cycle N + 3 then falls one cycle before the
+                      clear, in its cycle, or 1 to 4 cycles after it. The register master raises AWVALID and
+                      WVALID of the W1C in a chosen cycle, and a trial fails unless the B handshake and the AW
+                      and W handshakes seen at the ports are exactly the wanted distance apart. BVALID must be
+                      taken in the cycle it rises and the W1C answered in C + 1. Each distance runs four times,
+                      with COMPLETION clear and set before and with a read of EVENTS or CQ_TAIL taken with the
+                      W1C. Expected values follow sections 4.4 and 5.2 of the Interface Specification. A read
+                      with AR in cycle t shows CQ_TAIL advanced from t = N + 2 and the event from t = N + 3,
+                      unless the event cycle is before C and t is C or later. A flag set before the trial is
+                      shown up to t = C - 1. With only COMPLETION enabled, irq_o must be high in a cycle t
+                      exactly when a read in t - 1 would show the flag, in every cycle from 4 cycles before
+                      the first handshake to 12 cycles after the later of C and N + 3. EVENTS, CQ_TAIL, CPL_OK
+                      and irq_o are read again after the trial. Four further trials answer the completion
+                      write with SLVERR against a W1C of COMPLETION and FATAL, with the event cycle one cycle
+                      before C, in C (once with COMPLETION clear and once set before) and one cycle after C.
+                      FATAL follows the same rule, COMPLETION, CQ_TAIL and CPL_OK must stay as they were, and
+                      STATUS.HALTED and CQ_ERR_INDEX must be shown. After ENABLE goes from 0 to 1 the retried
+                      entry must advance CQ_TAIL and set COMPLETION.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -666,6 +707,8 @@ Kind   Network
        inside a word, head
 12     Tie head: kind 0 with a head that aims at four times the standard deviation of the rule below, so most
        logits saturate
+13     Rail network: stem 1-16 (kernel 3, stride 3) and head, with fixed parameters that clamp the stem at both
+       INT8 rails and the logits at both 16-bit rails
 =====  ==========================================================================================================
 
 The head of every kind is scaled to the range of a trained basecaller's logits. On the kind's calibration chunk
@@ -676,9 +719,42 @@ logits would leave the range. The heads of kinds 5, 6 and 9 read bounded feature
 of 0 to 127), so their logits stay in the range for every input. The builder runs the calibration chunk through the
 finished network and refuses a network that breaks the rule.
 
-Kind 12 is the one exception. Its head saturates on purpose, so two or more classes often share the top logit of a
-frame, scores tie exactly and the order of section 3.6 of the Decoder Lanes Specification decides between them. It is
-used by ``tie_order`` and ``sat_head`` only.
+Kinds 12 and 13 are the exceptions. The head of kind 12 saturates on purpose, so two or more classes often share the
+top logit of a frame, scores tie exactly and the order of section 3.6 of the Decoder Lanes Specification decides
+between them. It is used by ``tie_order`` and ``sat_head`` only.
+
+Kind 13 is not calibrated. Its parameters follow from the requantization of Interface Specification section 8.3 over
+every INT8 input, so its stem passes both rails on every chunk, and its head on every chunk whose INT8 input reaches
+13 and -13 at the centre taps (every third sample). It is used by ``requant_rails`` only. The stem channels are
+given in the following table, with y the INT8 input at the centre tap and q the requantized value before saturation.
+
+=======  ==============  ==========  ==========  =====  ========================================================
+Channel  Taps            Bias        Multiplier  Shift  Result
+=======  ==============  ==========  ==========  =====  ========================================================
+0        1, 2, 1         1,000       1           0      q from 488 to 1,508, always +127
+1        -1, 1, -1       -1,000      1           0      q from -1,382 to -617, always -128
+2        0, 1, 0         0           1           0      y, never clamped
+3        0, 9, 0         0           1           0      9y, clamped where y is 15 or more, or -15 or less
+4        5, 7, 3         20,000      40,000      8      Always +127
+5        3, -7, 5        -20,000     40,000      8      Always -128
+6        127, 127, 127   2^31 - 1    65,535      0      Always +127, acc + bias above 2^31 - 1 for a positive sum
+7        -128 each       -2^31       65,535      0      Always -128, acc + bias below -2^31 for a negative sum
+8        0, 1, 0         0           1           1      rhaz(y, 1), never clamped
+9        1, 1, 1         0           1           0      Sum of three inputs, clamped on strong levels
+10       1, 1, 1         0           21,845      16     About a third of that sum, never clamped
+11       40, 40, 40      0           65,535      20     Clamped on strong levels
+12       0, 2, 0         100         1           0      2y + 100, clamped where y is 14 or more, or -115 or less
+13       0, -2, 0        -100        1           0      -2y - 100, clamped where y is 15 or more, or -114 or less
+14       127, 127, 127   2^31 - 1    65,535      63     Always 0
+15       127, 127, 127   2^31 - 1    65,535      40     q = 128, always +127
+=======  ==============  ==========  ==========  =====  ========================================================
+
+The head reads channel 3 with weight 75 in blank, A, C and G, and channel 2 with weights 0, 20, 15 and -10, with
+biases 0, -4,000, -3,250 and -1,500, multiplier 4 and shift 0. Blank is therefore 300 times channel 3, which gives
++32,767 past the rail where y is 13 or more and -32,768 where it is -13 or less. A, C and G stay below 32,767 for
+every input and are clamped at -32,768 together with blank. T reads every other channel with weight 1 and bias
+-7,500 at multiplier 8 and shift 1, and stays between -31,300 and -27,728, so the frames of low input levels are T
+with blank, A, C and G at log zero.
 
 Region bases are placed for MaxSamples samples. A depthwise region holds the whole map or two near-equal time
 blocks, whichever is more, with rows of ceil(C / A) x A bytes for every channel count C.
@@ -870,7 +946,9 @@ Class                               Reason
 `` `ifndef SYNTHESIS`` regions      Assertion and cover code, not part of the netlist
 Uncounted points                    Verilator registers the point but folds its increment away, mostly case arms and
                                     branches inside functions, so no test can reach it. Such a point is found from
-                                    the generated C++ of every coverage build, never by hand.
+                                    the generated C++ of every coverage build, never by hand. Only the counter array
+                                    of each model class is read, because the copy of every point on the symbol
+                                    table's shared array is never incremented and its indices are another array's.
 State machine default arms          A ``default`` arm that only returns the state register to idle, reachable only
                                     from an encoding the register is never given
 Full case default                   Each case of the log-add tables lists every value of its index
@@ -894,6 +972,37 @@ A point is hit when its count in the merged data is above zero. No top-level tes
 sparse between its reads, so ``b2b_stage`` saw no held-off INT8 write in 72 hand-offs. The ``sig`` unit testbench
 checks the same hand-off rule with the scratchpad model holding its port off, and fails when no hand-off follows a
 held-off INT8 write.
+
+The saturating arms of ``sat8`` and ``sat16`` and the zero-shift arm of ``round_const`` in cgn_vpu_lane return from
+inside a function, and Verilator 5.052 folds their line counters away in every lane, so these lines fall under the
+uncounted exclusion and line coverage cannot show whether a test reaches them. The cover points of the following
+table stand in for them. Each reads the value entering saturation and the shift of every lane at the lane's shift
+stage, and counts a lane only while a vector of a live channel is at that stage (a non-tail slot and a channel below
+cout in cgn_vpu, a lane below the step's lane count in cgn_vpu_dw).
+
+========================  ==========================================================  ===========================
+Cover point               Case                                                        Bound to
+========================  ==========================================================  ===========================
+``cp_vpu_sat8_high``      INT8 result above 127 before saturation                     cgn_vpu, pointwise lanes
+``cp_vpu_sat8_low``       INT8 result below -128 before saturation                    cgn_vpu, pointwise lanes
+``cp_vpu_sat16_high``     Final-layer logit above 32,767 before saturation            cgn_vpu, pointwise lanes
+``cp_vpu_sat16_low``      Final-layer logit below -32,768 before saturation           cgn_vpu, pointwise lanes
+``cp_vpu_shift_zero``     Shift of zero                                               cgn_vpu, pointwise lanes
+``cp_vpu_dw_sat8_high``   Depthwise result above 127 before saturation                cgn_vpu_dw
+``cp_vpu_dw_sat8_low``    Depthwise result below -128 before saturation               cgn_vpu_dw
+``cp_vpu_dw_shift_zero``  Depthwise shift of zero                                     cgn_vpu_dw
+========================  ==========================================================  ===========================
+
+The ``vpu`` testbench reaches these cases with two rail layers ahead of its random ones, one of INT8 outputs over
+ArrayDim channels and one final layer. Channel c takes one of six fixed records (bias, multiplier, shift) by c mod 6,
+and at step t the sum of entry (t + c) mod 16 of a fixed list of 16 sums, which holds both sides of each rail and the
+ends of the 32-bit range. Three records have a shift of zero. The layers run with no activation and no residual, so
+each output is the requantized result itself. The ``dw`` testbench runs one rail layer of 1.5 x ArrayDim channels,
+kernel 3 and one pad step, on inputs of a fixed seed. Its taps are weighted 127 or -128, except in one record that
+passes a single input through, so that zero-shift results fall inside the rails as well. Both testbenches compare
+each case with the reference requantizer, flag it from the reference result as high, low, zero shift in range or
+zero shift saturated, and count the flags of every output that matched. The run fails unless every flag was planned
+at least once and the matched count equals the planned count.
 
 4 Features
 ==========
@@ -1252,11 +1361,20 @@ ReLU                                                 ``vpu``                    
 Activation table                                     ``vpu``                      ``cp_vpu_act_table``
 Residual add                                         ``vpu``                      ``cp_vpu_residual``
 Final layer logits, sat16                            ``vpu``                      ``cp_vpu_final_layer``
+Both rails and shift 0 in the whole block            ``requant_rails``            none
 Depthwise convolution                                ``vpu``                      ``cp_vpu_depthwise``
 Parameter block load                                 ``vpu``                      ``cp_vpu_param_load``
 Logits to lane 1, bank 1                             ``vpu``                      ``cp_vpu_logit_lane1_bank1``
 Sum input held off                                   ``vpu``                      ``cp_vpu_sum_stall``
 Output write held off                                ``vpu``                      ``cp_vpu_write_stall``
+INT8 result saturated at 127                         ``vpu``                      ``cp_vpu_sat8_high``
+INT8 result saturated at -128                        ``vpu``                      ``cp_vpu_sat8_low``
+Logit saturated at 32,767                            ``vpu``                      ``cp_vpu_sat16_high``
+Logit saturated at -32,768                           ``vpu``                      ``cp_vpu_sat16_low``
+Requantization with a shift of zero                  ``vpu``                      ``cp_vpu_shift_zero``
+Depthwise result saturated at 127                    ``dw``                       ``cp_vpu_dw_sat8_high``
+Depthwise result saturated at -128                   ``dw``                       ``cp_vpu_dw_sat8_low``
+Depthwise requantization with a shift of zero        ``dw``                       ``cp_vpu_dw_shift_zero``
 ===================================================  ===========================  ===================================
 
 The ``mxu`` testbench runs three arrays side by side: 64 wide at the default configuration, 16 wide at the
@@ -1843,8 +1961,10 @@ Test                Result  Finding
                             result address was raised in the cycle after it was taken.
 ``commit_race``     pass    186 checks, 17 trials with the boundary between offsets 0 and 1. In 14 to 16 trials
                             the two widths give different bases, so a mixed snapshot would have failed.
-``idle_held``       pass    120 checks. Each phase waits for the port to be quiet before it holds a response or
-                            a read, because the host can read an entry before its write response.
+``idle_held``       pass    121 checks, seeds 1 to 3. Each phase waits for the port to be quiet before it holds
+                            a response or a read, because the host can read an entry before its write response,
+                            and clears EVENTS only after CQ_TAIL shows the last completion, because that
+                            completion's event can fall in the cycle of the clear.
 ``refs_full``       pass    139 checks. SQ_HEAD stopped at 16 with 16 references on slot 0, and the references
                             fell by one at each released completion response.
 ``desc_bounds``     pass    112 checks, 35 descriptors of which 11 ran OK.
@@ -1853,6 +1973,9 @@ Test                Result  Finding
 ``fetch_stop``      pass    75 checks, no descriptor read in 30,000 cycles with ENABLE clear.
 ``halt_desc``       pass    81 checks. Both DESC completions were written after the retried one, at the next
                             index.
+``cpl_clear``       pass    703 checks, 28 trials, each at its wanted distance. With the event in the cycle of
+                            the W1C the flag stayed set. A flag set before the trial held irq_o high up to C,
+                            and a later event raised it again in the cycle after its event cycle.
 ==================  ======  ====================================================================================
 
 The NumPy checks of section 2.4 were run on the seed-1 dumps of the five new tests alone, with ``check_conv.py`` and

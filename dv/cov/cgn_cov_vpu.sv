@@ -5,20 +5,51 @@
 
 module cgn_cov_vpu
   import cgn_pkg::*;
-(
-    input logic     clk_i,
-    input logic     rst_ni,
-    input logic     post_fire,
-    input cgn_act_e post_act,
-    input logic     post_residual,
-    input logic     post_final,
-    input logic     dw_fire,
-    input logic     param_fire,
-    input logic     logit_lane1,
-    input logic     logit_bank1,
-    input logic     sum_stall,
-    input logic     pw_stall
+#(
+    parameter cgn_cfg_t Cfg = CgnDefaultCfg
+) (
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic           post_fire,
+    input cgn_act_e       post_act,
+    input logic           post_residual,
+    input logic           post_final,
+    input logic           dw_fire,
+    input logic           param_fire,
+    input logic           logit_lane1,
+    input logic           logit_bank1,
+    input logic           sum_stall,
+    input logic           pw_stall,
+    input logic           rq_valid,
+    input logic           rq_final,
+    input logic     [3:0] rq_group,
+    input logic     [8:0] rq_cout
 );
+
+  localparam int unsigned Dim = Cfg.ArrayDim;
+  localparam int unsigned ByteWidth = $clog2(Dim);
+
+  // ---------------------------------------------------------------------------
+  // Requantizer arms
+  // ---------------------------------------------------------------------------
+  // The saturation and zero-shift arms sit in functions of cgn_vpu_lane, whose
+  // line counters Verilator folds away, so each lane's shift stage is read
+  // here. A lane counts only for a vector at that stage and a live channel.
+  logic [Dim-1:0] rq_live;
+  logic [Dim-1:0] rq_high8;
+  logic [Dim-1:0] rq_low8;
+  logic [Dim-1:0] rq_high16;
+  logic [Dim-1:0] rq_low16;
+  logic [Dim-1:0] rq_zero_shift;
+
+  for (genvar lane = 0; lane < Dim; lane++) begin : g_lane
+    assign rq_live[lane]       = (9'(lane) + 9'({rq_group, ByteWidth'(0)})) < rq_cout;
+    assign rq_high8[lane]      = cgn_vpu.g_lane[lane].u_lane.shifted > 127;
+    assign rq_low8[lane]       = cgn_vpu.g_lane[lane].u_lane.shifted < -128;
+    assign rq_high16[lane]     = cgn_vpu.g_lane[lane].u_lane.shifted > 32767;
+    assign rq_low16[lane]      = cgn_vpu.g_lane[lane].u_lane.shifted < -32768;
+    assign rq_zero_shift[lane] = cgn_vpu.g_lane[lane].u_lane.k3 == '0;
+  end
 
   // ---------------------------------------------------------------------------
   // Cover points
@@ -46,10 +77,26 @@ module cgn_cov_vpu
   cover property (@(posedge clk_i) disable iff (!rst_ni) sum_stall);
   cp_vpu_write_stall :
   cover property (@(posedge clk_i) disable iff (!rst_ni) pw_stall);
+  cp_vpu_sat8_high :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rq_valid && !rq_final && |(rq_live & rq_high8));
+  cp_vpu_sat8_low :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rq_valid && !rq_final && |(rq_live & rq_low8));
+  cp_vpu_sat16_high :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rq_valid && rq_final && |(rq_live & rq_high16));
+  cp_vpu_sat16_low :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      rq_valid && rq_final && |(rq_live & rq_low16));
+  cp_vpu_shift_zero :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) rq_valid && |(rq_live & rq_zero_shift));
 
 endmodule
 
-bind cgn_vpu cgn_cov_vpu u_cov_vpu (
+bind cgn_vpu cgn_cov_vpu #(
+    .Cfg(Cfg)
+) u_cov_vpu (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .post_fire    (post_valid_i && post_ready_o),
@@ -61,5 +108,9 @@ bind cgn_vpu cgn_cov_vpu u_cov_vpu (
     .logit_lane1  (logit_valid_o && logit_lane_o != '0),
     .logit_bank1  (logit_bank_o),
     .sum_stall    (sum_valid_i && !sum_ready_o),
-    .pw_stall     (pw_req_valid_o && !pw_req_ready_i)
+    .pw_stall     (pw_req_valid_o && !pw_req_ready_i),
+    .rq_valid     (tag_q[ReluStage].valid && !tag_q[ReluStage].tail),
+    .rq_final     (tag_q[ReluStage].final_layer),
+    .rq_group     (tag_q[ReluStage].group),
+    .rq_cout      (tag_q[ReluStage].cout)
 );

@@ -89,7 +89,7 @@ def collect(paths):
 # Points the Verilated models never count
 # -----------------------------------------------------------------------------
 
-INSERT = re.compile(r'__vlCoverInsert\([^,]*__Vcoverage \+ (\d+), first, \w+, "([^"]*)", (\d+), (\d+), '
+INSERT = re.compile(r'__vlCoverInsert\((\w+)->__Vcoverage \+ (\d+), first, \w+, "([^"]*)", (\d+), (\d+), '
                     r'"[^"]*", "v_(line|branch)/[^"]*", "([^"]*)"')
 COUNT = re.compile(r'__Vcoverage\[(\d+)\]')
 
@@ -119,7 +119,12 @@ def uncounted_points(directories):
                 for text in handle:
                     match = INSERT.search(text)
                     if match:
-                        index, source, line, column, kind, comment = match.groups()
+                        array, index, source, line, column, kind, comment = match.groups()
+                        # Every point is also registered once on a shared array of the symbol
+                        # table, which no model increments. Its indices are not those of the
+                        # class's own array, so they are left out of the match.
+                        if array == 'vlSymsp':
+                            continue
                         key = (os.path.normpath(source), int(line), column, kind, comment)
                         inserted[(owner, int(index))].add(key)
                     elif '__Vcoverage[' in text:

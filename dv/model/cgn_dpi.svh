@@ -55,6 +55,9 @@ import "DPI-C" function void cgn_dram_copy(
 //      and 96, and 13 nats below blank at 0
 //  10  MaxLayers layers: stem 1-8 k15 s6, 8-8 CONV layers of kernel 1, 3 and 5 with a DWPW 8
 //      layer in every five, head 8-5
+//  13  rail network 1-16 k3 s3, head 16-5, with fixed parameters that clamp the stem at both
+//      INT8 rails and the logits at both 16-bit rails, and a shift of 0 on channels that
+//      clamp and on channels that do not
 // Returns the weight image size in bytes, or a negative value when the kind does not fit.
 import "DPI-C" function int cgn_net_build(
   input int unsigned seed,
@@ -143,6 +146,29 @@ import "DPI-C" function int cgn_model_input(
 // Prefix hash width of the lane (HashWidth, 8 to 48), for predictions made after the call.
 // The block uses 48; unit builds with a narrow hash force collisions.
 import "DPI-C" function void cgn_model_hash_width(input int width);
+
+// -----------------------------------------------------------------------------
+// Post-processing
+// -----------------------------------------------------------------------------
+// Output steps of a layer, and for output (step, channel) the requantized value q before
+// saturation and the layer's result: the INT8 output of a hidden layer after activation and
+// residual, or the logit of the final layer. Out-of-range arguments give 0.
+import "DPI-C" function int cgn_model_layer_steps(
+  input int handle,
+  input int layer
+);
+import "DPI-C" function longint cgn_model_requant(
+  input int handle,
+  input int layer,
+  input int step,
+  input int channel
+);
+import "DPI-C" function int cgn_model_result(
+  input int handle,
+  input int layer,
+  input int step,
+  input int channel
+);
 
 // -----------------------------------------------------------------------------
 // Lane internals

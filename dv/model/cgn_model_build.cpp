@@ -92,6 +92,46 @@ constexpr int kHeadBaseBias = -1270;
 constexpr uint16_t kHeadMult = 52838;  // 1024 / 1270 in 0.16
 constexpr uint8_t kHeadShift = 16;
 
+// Rail stem, per channel. Over every INT8 input, channels 0, 4, 6 and 15 give q above 127,
+// channels 1, 5 and 7 below -128, channels 2, 8, 10 and 14 stay in range, and channels 3, 9,
+// 11, 12 and 13 clamp on some steps only. Channel 3 gives 9y, which clamps at |y| >= 15.
+constexpr unsigned kRailChannels = 16;
+
+struct RailChannel {
+  int tap[3];
+  int32_t bias;
+  uint16_t mult;
+  uint8_t shift;
+};
+
+constexpr RailChannel kRailStem[kRailChannels] = {
+    {{1, 2, 1}, 1000, 1, 0},
+    {{-1, 1, -1}, -1000, 1, 0},
+    {{0, 1, 0}, 0, 1, 0},
+    {{0, 9, 0}, 0, 1, 0},
+    {{5, 7, 3}, 20000, 40000, 8},
+    {{3, -7, 5}, -20000, 40000, 8},
+    {{127, 127, 127}, 2147483647, 65535, 0},
+    {{-128, -128, -128}, -2147483647 - 1, 65535, 0},
+    {{0, 1, 0}, 0, 1, 1},
+    {{1, 1, 1}, 0, 1, 0},
+    {{1, 1, 1}, 0, 21845, 16},
+    {{40, 40, 40}, 0, 65535, 20},
+    {{0, 2, 0}, 100, 1, 0},
+    {{0, -2, 0}, -100, 1, 0},
+    {{127, 127, 127}, 2147483647, 65535, 63},
+    {{127, 127, 127}, 2147483647, 65535, 40},
+};
+
+constexpr unsigned kRailIdentity = 2;
+constexpr unsigned kRailMix = 3;
+
+// Rail head: blank, A, C and G read 75 x channel 3 and a share of channel 2 at multiplier 4
+// and shift 0. T reads every other channel with weight 1 at multiplier 8 and shift 1.
+constexpr int kRailMixWeight = 75;
+constexpr int kRailIdWeight[kNumClasses] = {0, 20, 15, -10, 0};
+constexpr int32_t kRailHeadBias[kNumClasses] = {0, -4000, -3250, -1500, -7500};
+
 // -----------------------------------------------------------------------------
 // Network shapes
 // -----------------------------------------------------------------------------
@@ -261,6 +301,12 @@ std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned chann
       break;
     case 12:
       layers.push_back(conv(1, 5, 5, 1, 1, 2, kActNone));
+      break;
+    // Rail network: a stem whose channels clamp by construction, and a head that clamps on
+    // strong input levels
+    case 13:
+      layers.push_back(conv(1, kRailChannels, 3, 3, 1, 1, kActNone));
+      layers.push_back(conv(kRailChannels, 5, 1, 1, 1, 0, kActNone));
       break;
     default:
       break;
@@ -580,6 +626,39 @@ void event_weights(Builder& builder, const Layer& layer, size_t index, Rng& rng)
   }
 }
 
+// Rail network: fixed weights and parameters, no calibration
+void rail_weights(Builder& builder, const Layer& layer, size_t index) {
+  if (index == 0) {
+    for (unsigned c = 0; c < kRailChannels; ++c) {
+      const RailChannel& rail = kRailStem[c];
+      for (unsigned j = 0; j < 3; ++j) builder.set_weight(layer, j, 0, c, int8_t(rail.tap[j]));
+      ChannelParam param;
+      param.bias = rail.bias;
+      param.mult = rail.mult;
+      param.shift = rail.shift;
+      builder.set_pw(layer, c, param);
+    }
+    return;
+  }
+  for (unsigned c = 0; c < kNumClasses; ++c) {
+    ChannelParam param;
+    param.bias = kRailHeadBias[c];
+    if (c + 1 < kNumClasses) {
+      builder.set_weight(layer, 0, kRailMix, c, int8_t(kRailMixWeight));
+      if (kRailIdWeight[c] != 0) builder.set_weight(layer, 0, kRailIdentity, c, int8_t(kRailIdWeight[c]));
+      param.mult = 4;
+      param.shift = 0;
+    } else {
+      for (unsigned i = 0; i < kRailChannels; ++i) {
+        if (i != kRailMix && i != kRailIdentity) builder.set_weight(layer, 0, i, c, 1);
+      }
+      param.mult = 8;
+      param.shift = 1;
+    }
+    builder.set_pw(layer, c, param);
+  }
+}
+
 }  // namespace
 
 // -----------------------------------------------------------------------------
@@ -588,6 +667,8 @@ void event_weights(Builder& builder, const Layer& layer, size_t index, Rng& rng)
 // Kinds 0 to 4, 7, 10 and 11 have random weights and give near-uniform outputs. Kind 5 makes every
 // frame peaked. Kind 8 is kind 7 with stride 2 on its first DWPW layer, which VERIFY refuses.
 // Kind 12 is kind 0 with a saturating head, so classes tie at the top of the range.
+// Kind 13 has fixed parameters that drive the requantizer past both rails of its INT8 stem
+// and of its logits, with a shift of 0 on channels that clamp and on channels that do not.
 // Kind 9 classifies each input level on its own (blank near the median). Kind 6 behaves like a trained basecaller on the random-walk samples (pattern 0).
 // Its layer 0 (kernel 6, stride 2) forms the step across the middle of its window and the
 // level after it. Layer 1 turns the step into a stay feature, high when the signal is flat,
@@ -600,7 +681,7 @@ void event_weights(Builder& builder, const Layer& layer, size_t index, Rng& rng)
 int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr,
               const BuildCfg& cfg) {
   const unsigned a = cfg.array_dim;
-  if (kind < 0 || kind > 12 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
+  if (kind < 0 || kind > 13 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
   Rng rng(uint64_t(seed) * 0x100000001B3ull + uint64_t(kind) * 0x9E37ull + 1);
 
   // Random shapes shrink their channel limit until the regions fit below the staging area
@@ -639,6 +720,8 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
     builder.set_table(layer, table);
     if (kind == 6) {
       event_weights(builder, layer, l, rng);
+    } else if (kind == 13) {
+      rail_weights(builder, layer, l);
     } else if (kind == 9 && l == 0) {
       ChannelParam unit;
       unit.mult = 1;
@@ -676,7 +759,7 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
   for (size_t l = 0; l < layers.size(); ++l) {
     const Layer& layer = layers[l];
     bool final_layer = l + 1 == layers.size();
-    if ((kind == 5 && l >= 2) || kind == 9) continue;
+    if ((kind == 5 && l >= 2) || kind == 9 || kind == 13) continue;
     if (kind == 6 && l > 0) continue;
 
     ChannelParam unit;
@@ -718,7 +801,7 @@ int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr
   }
 
   // Head range on the calibration chunk
-  if (kind != 12) {
+  if (kind != 12 && kind != 13) {
     ModelImage model = builder.flush(layers.size(), input_scale, quality);
     std::vector<LayerRun> runs = network_run(model, input, a);
     for (int16_t logit : runs.back().logits) {

@@ -199,6 +199,46 @@ int cgn_model_frame_cycles(int handle, int frame) {
 }
 
 // -----------------------------------------------------------------------------
+// Post-processing of a prediction
+// -----------------------------------------------------------------------------
+int cgn_model_layer_steps(int handle, int layer) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred || layer < 0 || size_t(layer) >= pred->layers.size()) return 0;
+  return int(pred->layers[size_t(layer)].t_out);
+}
+
+// q before saturation, from the layer's array sum and the channel's parameters
+long long cgn_model_requant(int handle, int layer, int step, int channel) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred || layer < 0 || size_t(layer) >= pred->layers.size()) return 0;
+  const cgn::LayerRun& run = pred->layers[size_t(layer)];
+  if (step < 0 || unsigned(step) >= run.t_out || channel < 0 || unsigned(channel) >= run.rec.cout) return 0;
+  // The parameters of the last layer asked for are kept, because tests walk a layer step by step.
+  static int cached_handle = 0;
+  static int cached_layer = -1;
+  static cgn::LayerParams params;
+  if (cached_handle != handle || cached_layer != layer) {
+    params = cgn::params_read(pred->image.header.weight_addr, run.rec, pred->array_dim);
+    cached_handle = handle;
+    cached_layer = layer;
+  }
+  int32_t acc = run.acc[size_t(step) * run.rec.cout + unsigned(channel)];
+  return cgn::requant_q(acc, params.pw[unsigned(channel)]);
+}
+
+// Output of a hidden layer or logit of the final layer
+int cgn_model_result(int handle, int layer, int step, int channel) {
+  cgn::Prediction* pred = lookup(handle);
+  if (!pred || layer < 0 || size_t(layer) >= pred->layers.size()) return 0;
+  const cgn::LayerRun& run = pred->layers[size_t(layer)];
+  if (step < 0 || unsigned(step) >= run.t_out || channel < 0 || unsigned(channel) >= run.rec.cout) return 0;
+  if (size_t(layer) + 1 == pred->layers.size()) {
+    return run.logits[size_t(step) * cgn::kNumClasses + unsigned(channel)];
+  }
+  return run.output[size_t(step) * run.rec.cout + unsigned(channel)];
+}
+
+// -----------------------------------------------------------------------------
 // Lane on its own, fed with logits
 // -----------------------------------------------------------------------------
 int cgn_lane_new(int beam) {

@@ -535,7 +535,7 @@ void test_builders() {
   const uint64_t weight_addr = 0x20000000;
   const uint64_t sample_addr = 0x30000000;
   for (const BuildCfg& cfg : configs) {
-    for (int kind = 0; kind <= 12; ++kind) {
+    for (int kind = 0; kind <= 13; ++kind) {
       std::string name = "kind " + std::to_string(kind) + " A " + std::to_string(cfg.array_dim) +
                          " spad " + std::to_string(cfg.spad_bytes >> 10) + " KiB";
       dram_clear();
@@ -632,6 +632,38 @@ void test_builders() {
         Prediction blank = predict(model_addr, sample_addr, n, 32, 1, cfg.array_dim);
         expect(blank.decode.bases.empty() && blank.frames == n,
                name + " equal samples decode to no base at width 32");
+      }
+
+      // Rail network: both rails of the stem and of the logits, and zero shifts that clamp and
+      // that do not
+      if (kind == 13) {
+        unsigned high[2] = {0, 0};
+        unsigned low[2] = {0, 0};
+        unsigned zero_clamped = 0;
+        unsigned zero_inside = 0;
+        for (size_t l = 0; l < pred.layers.size(); ++l) {
+          const LayerRun& run = pred.layers[l];
+          bool final_layer = l + 1 == pred.layers.size();
+          int64_t top = final_layer ? 32767 : 127;
+          LayerParams params = params_read(image.header.weight_addr, run.rec, cfg.array_dim);
+          for (size_t e = 0; e < run.acc.size(); ++e) {
+            unsigned c = unsigned(e % run.rec.cout);
+            int64_t q = requant_q(run.acc[e], params.pw[c]);
+            bool clamped = q > top || q < -top - 1;
+            high[final_layer] += q > top;
+            low[final_layer] += q < -top - 1;
+            if (l == 0 && params.pw[c].shift == 0) {
+              zero_clamped += clamped;
+              zero_inside += !clamped;
+            }
+          }
+        }
+        std::printf("  %s: stem %u above and %u below, logits %u above and %u below, shift 0 %u clamped "
+                    "and %u inside\n", name.c_str(), high[0], low[0], high[1], low[1], zero_clamped,
+                    zero_inside);
+        expect(high[0] > 0 && low[0] > 0, name + " stem past both INT8 rails");
+        expect(high[1] > 0 && low[1] > 0, name + " logits past both 16-bit rails");
+        expect(zero_clamped > 0 && zero_inside > 0, name + " stem shift 0 clamped and inside");
       }
 
       // Event network: mostly confident frames, with a share of two competing classes

@@ -119,6 +119,7 @@ module tb_cgn_dw_env
     int bias[256];
     int mult[256];
     int shift[256];
+    bit rails;
   } layer_t;
 
   typedef struct {
@@ -135,11 +136,16 @@ module tb_cgn_dw_env
     int          groups;
   } job_t;
 
-  layer_t layers        [$];
-  job_t   jobs          [$];
-  vec_t   expect_word   [int][$];
-  int     expect_count;
-  int     next_out_word;
+  typedef logic [CaseBits*Dim-1:0] case_word_t;
+
+  layer_t     layers        [$];
+  job_t       jobs          [$];
+  vec_t       expect_word   [int][$];
+  case_word_t expect_case   [int][$];
+  int         expect_count;
+  int         next_out_word;
+  int         rail_planned  [CaseBits];
+  int         rail_seen     [CaseBits];
 
   localparam int SpadWords = (1 << SpadAddrWidth) / Dim;
 
@@ -207,6 +213,7 @@ module tb_cgn_dw_env
     layer.pad      = pad;
     layer.seed     = int'($urandom);
     layer.pbuf     = 1'($urandom);
+    layer.rails    = 1'b0;
     layer.in_base  = $urandom_range(SpadWords / 2 - map_bytes(channels, t_len) / Dim - 2) * Dim;
     for (int c = 0; c < 256; c++) begin
       kind = $urandom_range(3);
@@ -237,6 +244,44 @@ module tb_cgn_dw_env
     layers.push_back(layer);
   endtask
 
+  // Fixed records, weights and inputs that take the results past both rails,
+  // with and without a shift. Channel c takes record c % RailRecords.
+  localparam int RailRecords = 6;
+
+  int rail_bias [RailRecords] = '{0, 0, 32'sd2147483647, -32'sd2147483648, 0, 0};
+  int rail_mult [RailRecords] = '{1, 1, 65535, 65535, 1, 1};
+  int rail_shift[RailRecords] = '{0, 9, 39, 39, 0, 7};
+
+  task automatic new_rail_layer(int channels, int t_len, int kernel, int dilation, int pad);
+    layer_t layer;
+    int     record;
+    layer.channels = channels;
+    layer.t_len    = t_len;
+    layer.kernel   = kernel;
+    layer.dilation = dilation;
+    layer.pad      = pad;
+    layer.seed     = 32'h0051_7A11;
+    layer.pbuf     = 1'b0;
+    layer.in_base  = 0;
+    layer.rails    = 1'b1;
+    for (int c = 0; c < 256; c++) begin
+      record = c % RailRecords;
+      // Record 4 passes one input through unscaled, the others weigh every
+      // tap at a rail of INT8
+      for (int j = 0; j < 15; j++) begin
+        if (record == 4) begin
+          layer.weight[c][j] = (j == 0) ? 1 : 0;
+        end else begin
+          layer.weight[c][j] = (c % 2 == 0) ? 127 : -128;
+        end
+      end
+      layer.bias[c]  = rail_bias[record];
+      layer.mult[c]  = rail_mult[record];
+      layer.shift[c] = rail_shift[record];
+    end
+    layers.push_back(layer);
+  endtask
+
   // Input steps read before the first quad of a command can start
   function automatic int halo_steps(layer_t l, int t0, int count);
     int span = (l.kernel - 1) * l.dilation;
@@ -256,15 +301,16 @@ module tb_cgn_dw_env
   // Output words of one command, from the depthwise formula
   task automatic add_command(int layer, int t0, int count, int group, bit timed,
                              bit chained = 1'b0, bit chain_first = 1'b0);
-    job_t   job;
-    layer_t l;
-    int     out_word;
-    int     groups;
-    longint dacc;
-    longint q;
-    int     s;
-    int     c;
-    vec_t   word;
+    job_t       job;
+    layer_t     l;
+    int         out_word;
+    int         groups;
+    longint     dacc;
+    longint     q;
+    int         s;
+    int         c;
+    vec_t       word;
+    case_word_t cases;
 
     l      = layers[layer];
     groups = (l.channels + Dim - 1) / Dim;
@@ -300,6 +346,7 @@ module tb_cgn_dw_env
     jobs.push_back(job);
 
     for (int i = 0; i < count; i++) begin
+      cases = '0;
       for (int lane = 0; lane < Dim; lane++) begin
         c    = group * Dim + lane;
         dacc = 0;
@@ -312,11 +359,18 @@ module tb_cgn_dw_env
           end
           q = rhaz((dacc + longint'(l.bias[c])) * longint'(l.mult[c]), l.shift[c]);
           word[8*lane+:8] = 8'(clamp(q, -128, 127));
+          if (l.rails) begin
+            cases[CaseBits*lane+:CaseBits] = rail_case(q, l.shift[c], 0);
+          end
         end else begin
           word[8*lane+:8] = 8'h00;
         end
       end
+      for (int bit_index = 0; bit_index < CaseBits * Dim; bit_index++) begin
+        rail_planned[bit_index%CaseBits] += int'(cases[bit_index]);
+      end
       expect_word[out_word+i*groups+group].push_back(word);
+      expect_case[out_word+i*groups+group].push_back(cases);
       expect_count++;
     end
   endtask
@@ -339,6 +393,10 @@ module tb_cgn_dw_env
     int k;
     int d;
     int t_len;
+
+    // rail records on fixed inputs, two groups, the second one partly filled
+    new_rail_layer(Dim + Dim / 2, 16, 3, 1, 1);
+    add_layer_blocks(layers.size() - 1, 4);
 
     // every kernel and dilation, halos at both edges
     for (k = 1; k <= 15; k++) begin
@@ -477,6 +535,7 @@ module tb_cgn_dw_env
   initial begin
     built         = 1'b0;
     expect_count  = 0;
+    rail_planned  = '{default: 0};
     next_out_word = SpadWords / 2;
     build();
     built = 1'b1;
@@ -556,6 +615,7 @@ module tb_cgn_dw_env
       rate_failed      = 0;
       reported         = 0;
       frame_cycles_256 = 0;
+      rail_seen        = '{default: 0};
     end else if (built) begin
       cycle++;
       if (!rate_phase() && (cycle % 500 == 1)) begin
@@ -681,6 +741,7 @@ module tb_cgn_dw_env
           end
         end else begin
           automatic vec_t want = expect_word[addr].pop_front();
+          automatic case_word_t cases = expect_case[addr].pop_front();
           if (wr_wdata !== want) begin
             result_failed++;
             if (reported++ < 8) begin
@@ -689,6 +750,9 @@ module tb_cgn_dw_env
             end
           end else begin
             result_passed++;
+            for (int bit_index = 0; bit_index < CaseBits * Dim; bit_index++) begin
+              rail_seen[bit_index%CaseBits] += int'(cases[bit_index]);
+            end
           end
         end
       end
@@ -719,6 +783,21 @@ module tb_cgn_dw_env
       end
       if (rate_failed != 0) begin
         $display("[A=%0d] %0d timed commands above the stated cycle count", Dim, rate_failed);
+      end
+
+      // Every rail and zero-shift case of the rail layer, each checked against the reference
+      $display(
+        "[A=%0d] rail cases checked: INT8 high %0d of %0d, low %0d of %0d, zero shift %0d of %0d, saturating %0d of %0d",
+        Dim, rail_seen[CaseHigh], rail_planned[CaseHigh], rail_seen[CaseLow],
+        rail_planned[CaseLow], rail_seen[CaseZeroShift], rail_planned[CaseZeroShift],
+        rail_seen[CaseZeroShiftSat], rail_planned[CaseZeroShiftSat]);
+      for (int bit_index = 0; bit_index < CaseBits; bit_index++) begin
+        if ((rail_planned[bit_index] == 0)
+            || (rail_seen[bit_index] != rail_planned[bit_index])) begin
+          $display("[A=%0d] rail case %0d reached %0d of %0d times", Dim, bit_index,
+                   rail_seen[bit_index], rail_planned[bit_index]);
+          missing++;
+        end
       end
       $display(
         "TARGET A=%0d 256 channels, kernel 15: %0.2f cycles per frame (target %0d plus overhead)",

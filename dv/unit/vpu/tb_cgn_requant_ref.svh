@@ -24,3 +24,24 @@ function automatic longint clamp(longint value, longint low, longint high);
   end
   return value;
 endfunction
+
+// Rail and zero-shift flags of one result
+localparam int CaseHigh = 0;
+localparam int CaseLow = 1;
+localparam int CaseZeroShift = 2;
+localparam int CaseZeroShiftSat = 3;
+localparam int CaseBits = 4;
+
+function automatic logic [CaseBits-1:0] rail_case(longint q, int shift, bit wide);
+  logic   [CaseBits-1:0] flags;
+  longint                high;
+  longint                low;
+  high                    = wide ? 32767 : 127;
+  low                     = wide ? -32768 : -128;
+  flags                   = '0;
+  flags[CaseHigh]         = (q > high);
+  flags[CaseLow]          = (q < low);
+  flags[CaseZeroShift]    = (shift == 0) && (q <= high) && (q >= low);
+  flags[CaseZeroShiftSat] = (shift == 0) && ((q > high) || (q < low));
+  return flags;
+endfunction

@@ -149,12 +149,18 @@ module tb_cgn_vpu_env
     int   dw_gate;
   } param_item_t;
 
+  typedef logic [CaseBits*Dim-1:0] case_word_t;
+  typedef logic [CaseBits*NumClasses-1:0] case_logit_t;
+
   param_item_t                     param_jobs     [              $];
   logic        [            255:0] beats          [              $];
   post_item_t                      posts          [              $];
   sum_t                            sums           [              $];
   vec_t                            expect_word    [int]             [ $];
   vec_t                            expect_start   [int]             [ $];
+  case_word_t                      expect_case    [int]             [ $];
+  case_word_t                      case_start     [int]             [ $];
+  case_logit_t                     logit_case     [int];
   int                              expect_count;
   int                              dw_words;
   logic        [NumClasses*16-1:0] expect_logit   [int];
@@ -187,6 +193,40 @@ module tb_cgn_vpu_env
   int edge_mult [5] = '{0, 1, 2, 32768, 65535};
   int edge_shift[8] = '{0, 1, 2, 31, 49, 50, 51, 63};
   int edge_acc  [6] = '{-32'sd2147483648, 32'sd2147483647, 0, -1, 1, -32'sd2147483647};
+
+  // ---------------------------------------------------------------------------
+  // Requantizer rails and zero shift
+  // ---------------------------------------------------------------------------
+  // Fixed records and sums of the rail layers. Channel c takes record
+  // c % RailRecords and sum (t + c) % RailSums at step t, so every channel
+  // meets every sum and the results fall on both sides of both rails.
+  localparam int RailMode = 7;
+  localparam int RailRecords = 6;
+  localparam int RailSums = 16;
+
+  channel_t rail_record[RailRecords] = '{
+    '{0, 1, 0, RailMode},
+    '{32'sd2147483647, 65535, 0, RailMode},
+    '{0, 1050, 13, RailMode},
+    '{-32'sd2147483648, 65535, 39, RailMode},
+    '{32'sd2147483647, 65535, 39, RailMode},
+    '{-3, 7, 0, RailMode}
+  };
+
+  int rail_acc[RailSums] = '{
+    128, -129, 127, -128, 1000, -1010, 0, 5,
+    32767, -32768, 32768, -32769, 40000, -40000,
+    32'sd2147483647, -32'sd2147483648
+  };
+
+  int rail_planned[2][CaseBits];
+  int rail_seen   [2][CaseBits];
+
+  function automatic void count_cases(bit wide, logic [CaseBits-1:0] flags);
+    for (int bit_index = 0; bit_index < CaseBits; bit_index++) begin
+      rail_seen[wide][bit_index] += int'(flags[bit_index]);
+    end
+  endfunction
 
   function automatic channel_t pick_channel(int forced_mode);
     channel_t ch;
@@ -277,7 +317,8 @@ module tb_cgn_vpu_env
       block[i] = 8'($urandom);
     end
     for (int c = 0; c < 256; c++) begin
-      channel[c] = pick_channel(forced_mode);
+      channel[c] = (forced_mode == RailMode) ? rail_record[c%RailRecords]
+                                             : pick_channel(forced_mode);
       for (int b = 0; b < 4; b++) begin
         block[8*c+b] = 8'(channel[c].bias >> (8 * b));
       end
@@ -287,7 +328,8 @@ module tb_cgn_vpu_env
       block[8*c+7] = 8'h00;
     end
     for (int c = 0; c < 256; c++) begin
-      dw_channel[c] = pick_channel(forced_mode);
+      dw_channel[c] = (forced_mode == RailMode) ? rail_record[c%RailRecords]
+                                                : pick_channel(forced_mode);
       for (int b = 0; b < 4; b++) begin
         block[ParamDwOffset+8*c+b] = 8'(dw_channel[c].bias >> (8 * b));
       end
@@ -356,8 +398,9 @@ module tb_cgn_vpu_env
     return $urandom_range((1 << SpadAddrWidth) / Dim - words - 1);
   endfunction
 
-  task automatic expect_write(int addr, vec_t word);
+  task automatic expect_write(int addr, vec_t word, case_word_t cases = '0);
     expect_word[addr].push_back(word);
+    expect_case[addr].push_back(cases);
     expect_count++;
   endtask
 
@@ -505,17 +548,20 @@ module tb_cgn_vpu_env
   endtask
 
   // Layers with a fixed shape, blocks of the given length and range-end
-  // records, ahead of the random ones
+  // records, ahead of the random ones. A rail layer takes the rail records
+  // and sums with no activation or residual, so that each output is the
+  // requantized result itself.
   typedef struct {
     bit final_layer;
     int cout;
     int steps;
     int block_len;
     bit residual;
+    bit rails;
   } directed_t;
 
   task automatic build_layer(int layer, int forced_cout = 0, int forced_steps = 0,
-                             bit directed = 1'b0, directed_t shape = '{0, 0, 0, 0, 0});
+                             bit directed = 1'b0, directed_t shape = '{0, 0, 0, 0, 0, 0});
     bit         final_layer;
     int         cout;
     int         groups;
@@ -528,9 +574,11 @@ module tb_cgn_vpu_env
     cgn_act_e   act;
     bit         residual;
     bit         packed_out;
+    bit         rails;
     logic       pbuf;
     int         acc         [256];
     int         value       [  ]  [];
+    case_word_t cases       [  ];
     post_item_t item;
     sum_t       vec;
     vec_t       word;
@@ -552,14 +600,16 @@ module tb_cgn_vpu_env
     blocks = $urandom_range(3, 1);
     block_len = directed ? shape.block_len : (steps + blocks - 1) / blocks;
     blocks = (steps + block_len - 1) / block_len;
-    act = cgn_act_e'($urandom_range(2));
+    rails = directed && shape.rails;
+    act = rails ? ActNone : cgn_act_e'($urandom_range(2));
     residual = (cout >= Dim) && (directed ? shape.residual : ($urandom_range(1) != 0));
     pbuf = layer[0];
     lane_bank = final_layers;
 
     // A buffer is reloaded only after every post of the layer before last
     build_param_block(pbuf, (layer >= 2) ? posts_before[layer-2] : 0,
-                      (layer >= 2) ? dws_before[layer-2] : 0, directed ? 6 : -1);
+                      (layer >= 2) ? dws_before[layer-2] : 0,
+                      rails ? RailMode : directed ? 6 : -1);
 
     if (packed_out) begin
       out_word = alloc_words((steps * cout + Dim - 1) / Dim + 1, 1'b0);
@@ -571,6 +621,10 @@ module tb_cgn_vpu_env
     value    = new[steps];
     foreach (value[t]) begin
       value[t] = new[groups * Dim];
+    end
+    cases = new[steps * groups];
+    foreach (cases[i]) begin
+      cases[i] = '0;
     end
 
     for (int b = 0; b < blocks; b++) begin
@@ -586,7 +640,7 @@ module tb_cgn_vpu_env
         item.cmd.cout        = 9'(cout);
         item.cmd.act         = act;
         // The flag must be ignored without a full-width map and on the head
-        item.cmd.residual    = residual || ($urandom_range(3) == 0);
+        item.cmd.residual    = residual || (!rails && ($urandom_range(3) == 0));
         item.cmd.final_layer = final_layer;
         item.cmd.layer_end   = (b == blocks - 1) && (g == groups - 1);
         item.cmd.pbuf        = pbuf;
@@ -600,12 +654,20 @@ module tb_cgn_vpu_env
           int t = t0 + i;
           for (int l = 0; l < Dim; l++) begin
             int c = g * Dim + l;
-            acc[l] = pick_acc(channel[c]);
+            acc[l] = rails ? rail_acc[(t+c)%RailSums] : pick_acc(channel[c]);
             vec[32*l+:32] = acc[l];
             q = rhaz(
               (longint'(acc[l]) + longint'(channel[c].bias)) * longint'(channel[c].mult),
               channel[c].shift
             );
+            if (rails && (c < cout)) begin
+              logic [CaseBits-1:0] flags;
+              flags = rail_case(q, channel[c].shift, final_layer);
+              cases[t*groups+g][CaseBits*l+:CaseBits] = flags;
+              for (int bit_index = 0; bit_index < CaseBits; bit_index++) begin
+                rail_planned[final_layer][bit_index] += int'(flags[bit_index]);
+              end
+            end
             if (final_layer) begin
               y = clamp(q, -32768, 32767);
             end else begin
@@ -652,6 +714,7 @@ module tb_cgn_vpu_env
           logits[16*c+:16] = 16'(value[t][c]);
         end
         expect_logit[(lane_bank<<10)+t] = logits;
+        logit_case[(lane_bank<<10)+t]   = cases[t*groups][CaseBits*NumClasses-1:0];
       end
       final_layers++;
     end else if (packed_out) begin
@@ -685,7 +748,7 @@ module tb_cgn_vpu_env
           for (int l = 0; l < Dim; l++) begin
             word[8*l+:8] = (g * Dim + l < cout) ? 8'(value[t][g*Dim+l]) : 8'h00;
           end
-          expect_write(out_word + t * groups + g, word);
+          expect_write(out_word + t * groups + g, word, cases[t*groups+g]);
         end
       end
     end
@@ -739,17 +802,21 @@ module tb_cgn_vpu_env
   endfunction
 
   // One-step blocks of every map kind, so that back-to-back commands switch
-  // records, residual words and partial words at every step
-  directed_t directed_shapes[5] = '{
-    '{0, MaxGroups * Dim, 3, 1, 1},
-    '{0, 1, 9, 1, 0},
-    '{0, Dim - 1, 6, 1, 0},
-    '{1, NumClasses, 3, 1, 0},
-    '{0, Dim + 1, 4, 2, 1}
+  // records, residual words and partial words at every step, then the rail
+  // layers of both output widths
+  directed_t directed_shapes[7] = '{
+    '{0, MaxGroups * Dim, 3, 1, 1, 0},
+    '{0, 1, 9, 1, 0, 0},
+    '{0, Dim - 1, 6, 1, 0, 0},
+    '{1, NumClasses, 3, 1, 0, 0},
+    '{0, Dim + 1, 4, 2, 1, 0},
+    '{0, Dim, RailSums, 4, 0, 1},
+    '{1, NumClasses, RailSums, RailSums, 0, 1}
   };
 
   initial begin
     built          = 1'b0;
+    rail_planned   = '{default: 0};
     next_post_word = 0;
     next_dw_word   = PoolWords;
     final_layers   = 0;
@@ -765,6 +832,7 @@ module tb_cgn_vpu_env
     rate_gate = dws.size() + 1;
     build_layer(NumLayers, MaxGroups * Dim, 3 * TimedSteps / MaxGroups + 512);
     expect_start = expect_word;
+    case_start   = expect_case;
     built = 1'b1;
   end
 
@@ -1000,13 +1068,15 @@ module tb_cgn_vpu_env
   endfunction
 
   function automatic void check_write(int addr, vec_t data, string source);
-    vec_t want;
+    vec_t       want;
+    case_word_t cases;
     if (!expect_word.exists(addr) || (expect_word[addr].size() == 0)) begin
       result_failed++;
       $display("[A=%0d] %s write to unexpected word %0d", Dim, source, addr);
       return;
     end
-    want = expect_word[addr].pop_front();
+    want  = expect_word[addr].pop_front();
+    cases = expect_case[addr].pop_front();
     if (data !== want) begin
       result_failed++;
       if (mismatches_reported++ < 5) begin
@@ -1014,6 +1084,9 @@ module tb_cgn_vpu_env
       end
     end else begin
       result_passed++;
+      for (int l = 0; l < Dim; l++) begin
+        count_cases(1'b0, cases[CaseBits*l+:CaseBits]);
+      end
     end
   endfunction
 
@@ -1030,9 +1103,11 @@ module tb_cgn_vpu_env
       posts_checked       = 0;
       early_reported      = 0;
       written_byte.delete();
+      rail_seen           = '{default: 0};
       // A reset starts the commands again, so every write and logit is due again
       if (built) begin
         expect_word = expect_start;
+        expect_case = case_start;
         logit_seen.delete();
       end
     end else begin
@@ -1063,6 +1138,9 @@ module tb_cgn_vpu_env
           end
         end else begin
           result_passed++;
+          for (int c = 0; c < NumClasses; c++) begin
+            count_cases(1'b1, logit_case[check_key][CaseBits*c+:CaseBits]);
+          end
         end
         logit_seen[check_key] = 1'b1;
       end
@@ -1104,6 +1182,27 @@ module tb_cgn_vpu_env
       if (busy_sums < cycles_busy * 3 / 4) begin
         $display("[A=%0d] post-processing was not kept busy during the timed command", Dim);
         missing_failed++;
+      end
+
+      // Every rail and zero-shift case of the rail layers, each checked against the reference
+      $display(
+        "[A=%0d] rail cases checked: INT8 high %0d of %0d, low %0d of %0d, zero shift %0d of %0d, saturating %0d of %0d; INT16 high %0d of %0d, low %0d of %0d, zero shift %0d of %0d, saturating %0d of %0d",
+        Dim, rail_seen[0][CaseHigh], rail_planned[0][CaseHigh], rail_seen[0][CaseLow],
+        rail_planned[0][CaseLow], rail_seen[0][CaseZeroShift], rail_planned[0][CaseZeroShift],
+        rail_seen[0][CaseZeroShiftSat], rail_planned[0][CaseZeroShiftSat], rail_seen[1][CaseHigh],
+        rail_planned[1][CaseHigh], rail_seen[1][CaseLow], rail_planned[1][CaseLow],
+        rail_seen[1][CaseZeroShift], rail_planned[1][CaseZeroShift], rail_seen[1][CaseZeroShiftSat],
+        rail_planned[1][CaseZeroShiftSat]);
+      for (int wide = 0; wide < 2; wide++) begin
+        for (int bit_index = 0; bit_index < CaseBits; bit_index++) begin
+          if ((rail_planned[wide][bit_index] == 0)
+              || (rail_seen[wide][bit_index] != rail_planned[wide][bit_index])) begin
+            $display("[A=%0d] rail case %0d of the %0d-bit output reached %0d of %0d times", Dim,
+                     bit_index, (wide != 0) ? 16 : 8, rail_seen[wide][bit_index],
+                     rail_planned[wide][bit_index]);
+            missing_failed++;
+          end
+        end
       end
       $display(
         "[A=%0d] %0d layers, %0d posts, %0d depthwise, %0d sums, %0d words (%0d depthwise), %0d logit frames in %0d cycles",
