@@ -22,6 +22,12 @@ LAYOUTS    := cgn_beam:CGN_LAYOUT_BEAM cgn_spad:CGN_LAYOUT_SPAD
 VFLAGS     := --timing -Wall -Wno-fatal --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique --output-split-cfuncs 500
 VRUN       := +verilator+rand+reset+2
 
+# Testbenches built with loops of at most four passes unrolled. At Verilator's default of 64, their stimulus
+# functions are copied into every call site with the loops inside, which gives 120 MB of C++ per build. Other
+# testbenches keep the default, because their runs are slower without the unrolled RTL loops.
+UNROLL_SHORT := vpu mtab
+unit_vflags   = $(VFLAGS)$(if $(filter $(1),$(UNROLL_SHORT)), --unroll-count 4)
+
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
 # Unit testbenches that also run at the place-and-route configuration (TB_PNR_CFG)
@@ -36,7 +42,7 @@ TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire
                      weight_bounds bus_fields halt_fetch reverify array_counters ring_unset \
                      cmd_pending verify_rules raw_areas dw_wait read_order area_top \
                      cpl_order cpl_first commit_race idle_held refs_full desc_bounds ring_fit \
-                     cq_phase fetch_stop halt_desc
+                     cq_phase fetch_stop halt_desc requant_rails cpl_clear
 TOP_TESTS_DEFAULT ?= smoke slot_swap perf short_chunks dw_narrow dw_edge dw_split_word dw_stride_reject reg_map reg_port
 
 # Random tests run once per seed of TOP_SEEDS, the others on SEED
@@ -44,7 +50,7 @@ TOP_SEEDED ?= random slot_churn
 TOP_SEEDS  ?= 1 2 3
 
 # Tests that fail today and are listed under known issues in the README; they run but do not fail the target
-KNOWN_FAIL ?= numpy_beam small_idle_held
+KNOWN_FAIL ?= numpy_beam
 
 .PHONY: all ci lint elab test unit top numpy selftest binaries formal mutants clean sweep-summary unit-run-dma_bounds \
         $(foreach u,$(UNIT_TESTS),unit-run-$(u)) $(foreach u,$(UNIT_TESTS_PNR),unit-run-$(u)_pnr) $(foreach r,$(TOP_RUNS),top-run-$(call split_run,$(r),1))
@@ -102,7 +108,7 @@ test: unit top numpy selftest
 define unit_rule
 $(BUILD)/unit/$(1)/Vtb_cgn_$(1): dv/unit/$(1)/files.f $$(shell find rtl dv/unit/$(1) -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp')
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) --binary $(VFLAGS) $(VLT) -f dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) \
+	$(VERILATOR) --binary $(call unit_vflags,$(1)) $(VLT) -f dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) \
 	  --top-module tb_cgn_$(1) -Mdir $$(dir $$@) > $$(dir $$@)build.log 2>&1 || { tail -30 $$(dir $$@)build.log; exit 1; }
 endef
 $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rule,$(u))))
@@ -110,7 +116,7 @@ $(foreach u,$(UNIT_TESTS),$(eval $(call unit_rule,$(u))))
 define unit_pnr_rule
 $(BUILD)/unit_pnr/$(1)/Vtb_cgn_$(1): dv/unit/$(1)/files.f $$(shell find rtl dv/unit/$(1) -name '*.sv' -o -name '*.svh' -o -name '*.f' -o -name '*.cpp')
 	@mkdir -p $$(dir $$@)
-	$(VERILATOR) --binary $(VFLAGS) $(VLT) +define+TB_PNR_CFG -f dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) \
+	$(VERILATOR) --binary $(call unit_vflags,$(1)) $(VLT) +define+TB_PNR_CFG -f dv/unit/$(1)/files.f $$(wildcard dv/unit/$(1)/*.cpp) \
 	  --top-module tb_cgn_$(1) -Mdir $$(dir $$@) > $$(dir $$@)build.log 2>&1 || { tail -30 $$(dir $$@)build.log; exit 1; }
 endef
 $(foreach u,$(UNIT_TESTS_PNR),$(eval $(call unit_pnr_rule,$(u))))
@@ -267,7 +273,7 @@ MUTANT_IDS := $(shell $(PYTHON) dv/mutants/run.py --list $(MUTANT_UNITS))
 
 .PHONY: $(addprefix mutant-build-,$(MUTANT_IDS)) $(addprefix mutant-run-,$(MUTANT_IDS))
 
-$(foreach m,$(MUTANT_IDS),$(eval mutant-build-$(m): ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --build $(m)))
+$(foreach m,$(MUTANT_IDS),$(eval mutant-build-$(m): ; @BUILD=$(BUILD) UNROLL_SHORT="$(UNROLL_SHORT)" $(PYTHON) dv/mutants/run.py --build $(m)))
 $(foreach m,$(MUTANT_IDS),$(eval mutant-run-$(m): mutant-build-$(m) ; @BUILD=$(BUILD) $(PYTHON) dv/mutants/run.py --run $(m)))
 
 mutants: $(addprefix mutant-run-,$(MUTANT_IDS))

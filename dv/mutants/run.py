@@ -18,6 +18,9 @@ VERILATOR = os.environ.get("VERILATOR", "verilator")
 VFLAGS = ["--binary", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--assert", "-O2", "-j", "2",
           "--output-split-cfuncs", "500",
           "lint/verilator.vlt"]
+
+# Unit testbenches that the Makefile builds with short loop unrolls
+UNROLL_SHORT = os.environ.get("UNROLL_SHORT", "").split()
 RUN_LIMIT_S = 900
 
 # Address-space limit of a mutant run. Unit testbenches need under 200 MB. The mtab testbench under M30
@@ -51,7 +54,8 @@ def prepare(row):
 def sources_of(row):
     kind, name = row["test"].split(":", 1)
     if kind == "unit":
-        sources = ["-f", f"dv/unit/{name}/files.f"] + [str(p) for p in (ROOT / "dv/unit" / name).glob("*.cpp")]
+        sources = ["--unroll-count", "4"] if name in UNROLL_SHORT else []
+        sources += ["-f", f"dv/unit/{name}/files.f"] + [str(p) for p in (ROOT / "dv/unit" / name).glob("*.cpp")]
         return sources, f"tb_cgn_{name}", []
     sources = ["+define+CGN_TB_CFG=cgn_pkg::CgnPnrCfg", "-f", "rtl/cgn_top.f", "-f", "dv/tb/files.f"]
     sources += [str(p) for p in (ROOT / "dv/model").glob("cgn_*.cpp")]
