@@ -177,6 +177,40 @@ export CGN_HOLD_BUFFER_PERCENT = 50
 endif
 
 # -----------------------------------------------------------------------------
+# Matrix unit floorplan
+# -----------------------------------------------------------------------------
+# The rows are stacked in one column of the unit above, and every signal that
+# chains from row to row crosses the row from its top edge to its bottom edge
+# at one x, so the 454 nets between neighbours are short straight wires. The
+# row is 150 um wide to give its 454 chained pins a pitch of 5 to 6 M5 tracks,
+# and the margin of 2.16 um keeps the core on the M4, M5 and site grids. The
+# pins are placed just before place_pins, because the pin constraints live
+# only in the session that sets them.
+ifeq ($(UNIT),cgn_mxu_row)
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/cgn_mxu_pins.tcl
+export CORE_UTILIZATION     =
+export DIE_AREA             = 0 0 154.656 33.48
+export CORE_AREA            = 2.16 2.16 152.496 31.32
+endif
+
+# The accumulator groups take their partial sums and step tags on the top
+# edge, which faces the last row.
+ifeq ($(UNIT),cgn_mxu_acc)
+export PRE_IO_PLACEMENT_TCL = $(SYN_DIR)/cgn_mxu_pins.tcl
+endif
+
+# syn/cgn_mxu_macros.tcl stands the rows in one column and the accumulator
+# groups in a tier below it. The die is sized for that column, with strips of
+# about 22 um above it and above and below the groups, and 150 um beside it
+# for the input skew. The core margin matches that of the row.
+ifeq ($(UNIT),cgn_mxu)
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/cgn_mxu_macros.tcl
+export CORE_UTILIZATION    =
+export DIE_AREA            = 0 0 457.92 876.96
+export CORE_AREA           = 2.16 2.16 455.76 874.8
+endif
+
+# -----------------------------------------------------------------------------
 # Units in parts with fixed macros
 # -----------------------------------------------------------------------------
 # The macro placer did not finish the rest of cgn_beam, cgn_spad or cgn_vpu

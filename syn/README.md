@@ -49,11 +49,16 @@ The settings of the parts method and of the other layouts that differ from the s
 | `MACRO_PLACEMENT_TCL` | syn/cgn_dma_macros.tcl | cgn_dma | cgn_dma_tile and cgn_dma_wr go R0 side by side 10 um above the core bottom with standard cells all round, because their pins are on all four edges, and the 21 read-buffer register files go R0 in two rows above them for the same leaf-buffer sites as cgn_trace. |
 | `MACRO_PLACEMENT_TCL` | syn/cgn_macro_columns.tcl | cgn_beam, cgn_spad, cgn_vpu | The macro placer did not finish these rests within 15 to 41 minutes on one core, so RAM tiles are stacked in back-to-back column pairs (R0 and MY) with a channel on every pin edge, and the script stops if the narrowest channel is below 12 um, since a narrower one can keep a sliver of rows without an M5 strap. |
 | `CTS_ARGS` | `-sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 -macro_clustering_max_diameter 5` | cgn_trace, cgn_dma | Each macro gets a leaf buffer of its own, because in cgn_trace shared leaf buffers drove 25 fF clock pins over tens of microns of wire at up to 931 ps slew and clocked macros up to 450 ps after the registers. |
-| `CTS_ARGS` | `-sink_clustering_enable -repair_clock_nets -clustering_unbalance_ratio 1.0 -sink_clustering_size 16 -sink_clustering_max_diameter 30 -macro_clustering_size 2 -macro_clustering_max_diameter 20 -num_static_layers 1` | cgn_mxu | The stock tree gave 4 blocks to a leaf buffer over up to 184 um and sent neighbouring registers to branches up to 290 um apart, and one static root level raised the worst hold before repair from -210 to -136 ps. Register clusters of 16 within 30 um need 9,474 hold buffers against 9,759 for clusters of 30 within 100 um (section 4). |
+| `CTS_ARGS` | `-sink_clustering_enable -repair_clock_nets -clustering_unbalance_ratio 1.0 -sink_clustering_size 16 -sink_clustering_max_diameter 30 -macro_clustering_size 2 -macro_clustering_max_diameter 20 -num_static_layers 1` | cgn_mxu | The stock tree gave 4 blocks to a leaf buffer over up to 184 um and sent neighbouring registers to branches up to 290 um apart. |
 | `PRE_CTS_TCL`, `PRE_GLOBAL_ROUTE_TCL` | syn/cts_hold.tcl | cgn_mxu | It wraps the flow's `repair_timing_helper` to pass `-max_buffer_percent`, because the flow has no setting for the hold-buffer limit. |
 | `CGN_HOLD_BUFFER_PERCENT` | 50 | cgn_mxu | Hold repair of the array's skew chains, shift registers with no logic between stages, needs about 9,500 buffers against the stock limit of 20 percent of the instances (4,248). |
+| `PRE_IO_PLACEMENT_TCL` | syn/cgn_mxu_pins.tcl | cgn_mxu_row | The 454 bits that chain from row to row enter on the top edge and leave on the bottom edge on one M5 track each, clear of the M5 straps, with the activations, clock and reset on the left edge, because pins on all four edges sent the nets between rows across other rows. |
+| `DIE_AREA`, `CORE_AREA` | 154.656 by 33.48 um with a 2.16 um margin | cgn_mxu_row | A wide row gives each chained pin 0.29 um of edge and keeps the column of rows short, and the margin keeps the core on the site, M4 and M5 grids. |
+| `PRE_IO_PLACEMENT_TCL` | syn/cgn_mxu_pins.tcl | cgn_mxu_acc | The step tag and the partial sums go in lane order on the top edge, which faces the last row. |
+| `MACRO_PLACEMENT_TCL` | syn/cgn_mxu_macros.tcl | cgn_mxu | The 16 rows go R0 in one column in array order, 11.88 um apart and on multiples of 10.8 um in x so that their pins miss the M5 straps of the unit, with the four accumulator groups side by side below the last row, because the macro placer set the rows in a snake. |
+| `DIE_AREA`, `CORE_AREA` | 457.92 by 876.96 um with a 2.16 um margin | cgn_mxu | The die holds the column of rows with the accumulator tier below it and about 150 um beside it for the input skew. |
 
-The three placement scripts place fixed macros, which the macro placer skips without making halos, so each script makes its own 2 um soft blockages.
+The four placement scripts place fixed macros, which the macro placer skips without making halos, so each script makes its own 2 um soft blockages.
 
 ## 3 Constraints and reports
 
@@ -94,115 +99,31 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_trace NUM_CORES=4` |
 | cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | Passed | 70783fc, present | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
 | cgn_seq | 35,056 | 4,633.8 | 0 | +554 | +66 | +936 | +24 | 0 | Passed | b9bfaed, present | `make pnr UNIT=cgn_seq NUM_CORES=4` |
-| cgn_mxu_row (block) | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
-| cgn_mxu_acc (block) | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | Passed | 15c25e1, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
-| cgn_mxu, rest | 16,800 | 2,558.3 (standard cells) | 20 | +106 | +29 | +694 | +30 | | Clock tree synthesis; global route in overflow | 0426c58, present | `make pnr UNIT=cgn_mxu PNR_STAGE=grt PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` |
-| cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_dma NUM_CORES=2` (block stage) |
-| cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_dma NUM_CORES=2` (block stage) |
-| cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +643 | +77 | +775 | +29 | | Global route, no overflow; detailed route not run | 88692eb, present | `make pnr UNIT=cgn_dma NUM_CORES=6` (stopped at detailed route) |
+| cgn_mxu_row (block) | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_acc (block) | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
+| cgn_mxu, rest | 6,627 at placement | 1,594.8 at floorplan (standard cells) | 20 | | | | | | Placement, rows in one column | 42a81f6, present | `make pnr UNIT=cgn_mxu PNR_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=2` |
+| cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | Passed | 42a81f6, present | `make pnr-block-cgn_dma_tile UNIT=cgn_dma NUM_CORES=4` |
+| cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | Passed | 42a81f6, present | `make pnr-block-cgn_dma_wr UNIT=cgn_dma NUM_CORES=2` |
+| cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +619 | +77 | +786 | +17 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1 NUM_CORES=7` |
 | cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3` (block stage) |
 | cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3`, detailed route resumed with `PNR_BLOCK_KEEP=1 NUM_CORES=4` |
 | cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | Passed | 8750d4e, present | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
 | cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | Passed | 13c2600, present | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
-| cgn_vpu, rest | 58,241 | 96,920.8 | 100 | | | | | | Placement | 0426c58, present | `make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=1` |
-| cgn_beam_search (block) | 34,848 at floorplan | | 0 | | | | | | Placement | not recorded | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
-| cgn_beam_queue (block) | 30,956 instances | 4,009.8 | 0 | +24.5 | +29.9 | | | | Global route; detailed route not finished | a2a429a, present | `make pnr UNIT=cgn_beam_queue NUM_CORES=2` |
-| cgn_beam, rest | 19,684 | | 34 | | | | | | Floorplan | 67be77b, present | `make pnr UNIT=cgn_beam PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` |
+| cgn_vpu, rest | 58,241 | 96,920.8 | 100 | | | | | | Placement | 0426c58, older | `make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=1` |
+| cgn_beam_search (block) | 42,629 | 5,342.9 | 0 | +199 | +68 | +735 | +30 | | Global route, no overflow | 289c4b7, present | `make pnr UNIT=cgn_beam_search PNR_STAGE=grt NUM_CORES=1` |
+| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_beam_queue NUM_CORES=7` |
+| cgn_beam, rest | 21,211 at floorplan | 2,563.2 at floorplan (standard cells) | 34 | | | | | | Placement | 289c4b7, present | `make pnr UNIT=cgn_beam PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=1` |
 | cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` (block stage) |
 | cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_sig, whole | 51,328 at floorplan | 6,390.8 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig PNR_BLOCKS_cgn_sig= PNR_STAGE=floorplan NUM_CORES=1` |
 
-Between each "present" commit and now the synthesized RTL of that unit changed only in assertions, in comments and in the way cgn_pkg derives the layout configurations, with the same values. cgn_cmd and cgn_seq were routed again on their present RTL, in 32 and 38 minutes with peaks of 10.3 and 10.7 GB, cgn_seq after a DWPW layer that does not read the previous output in place was made to wait for the whole previous layer. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. At global route the rest of cgn_dma routed all 44,561 nets with no overflow and kept +643 and +77 ps at WC and +775 and +29 ps at BC after 1,024 more hold buffers. The figures of cgn_beam_queue are at WC on estimated parasitics. The rest of cgn_mxu on 0426c58 was laid out with its blocks at cts (13,057 cells in cgn_mxu_row and 4,847 in cgn_mxu_acc at that stage), and its figures are those of its clock tree stage, after 9,474 hold buffers, with the registers clocked at 746 to 1,102 ps at BC and 1,071 to 1,466 ps at WC and the block pins at 558 to 888 ps and 760 to 1,122 ps. Its setup slack at WC is set by the input vec_valid_i, and +596 ps from register to register.
+Between each "present" commit and now the synthesized RTL of that unit changed only in assertions, in comments, in constants that no logic reads and in the way cgn_pkg derives the layout configurations, with the same values. cgn_trace also had one expression of the logit bank release rewritten with the same terms after 7bf8840, and was not routed again. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. cgn_cmd and cgn_seq were routed in 32 and 38 minutes with peaks of 10.3 and 10.7 GB, and cgn_sig in parts in 62 minutes with a peak of 11.6 GB.
 
-The clock tree of the rest of cgn_mxu was tried with the settings in the table below on the RTL of 0426c58, all from one placement of `make pnr UNIT=cgn_mxu PNR_STAGE=cts PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2` with the blocks at cts. Each trial runs the clock tree step again with the hold repair of the flow. Hold endpoints and the worst hold slack are taken at BC before repair, and the clock ranges are the "Clock, registers" and "Clock, macros" fields at BC.
+cgn_dma passes in parts. Its blocks were routed side by side in 61 and 28 minutes, and the rest took 67 minutes on seven threads, of which the detailed route took 31 minutes and peaked at 22.5 GB, so the rest of cgn_dma must be routed alone. Its violations fell from 8,100 after the first iteration to 370 after the third and to none in the stubborn-tile iterations. Its routed BC hold ends at +17 ps, inside the 30 ps margin.
 
-| Clock tree settings | Hold buffers | Hold endpoints | Worst hold (ps) | Clock, registers (ps) | Clock, macros (ps) |
-|---|---:|---:|---:|---|---|
-| Register clusters of 30 within 100 um (previous) | 9,759 | 3,681 | -215.5 | 716 to 1,115 | 558 to 888 |
-| Previous, with `-sink_clustering_levels 2` | 9,759 | 3,681 | -215.5 | 716 to 1,115 | 558 to 888 |
-| Previous, with `-distance_between_buffers 40 -branching_point_buffers_distance 20` | 9,741 | 3,470 | -121.3 | 867 to 1,110 | 620 to 949 |
-| Previous, with `set_max_fanout 4` during the step | 9,996 | 3,535 | -122.1 | 835 to 1,127 | 655 to 893 |
-| Previous, with `set_max_fanout 6` during the step | 12,350 | 3,567 | -258.4 | 811 to 1,165 | 633 to 873 |
-| Register clusters of 16 within 30 um (kept) | 9,474 | 3,648 | -203.2 | 746 to 1,102 | 558 to 888 |
-| Kept, with `-distance_between_buffers 40 -branching_point_buffers_distance 20` | 9,801 | 3,690 | -152.1 | 854 to 1,164 | 620 to 949 |
-| Kept, with `-macro_clustering_max_diameter 5` | 9,474 | 3,648 | -203.2 | 746 to 1,102 | 558 to 888 |
-| Register clusters of 12 within 20 um | 4,116, hold left at -185 ps | 3,812 | -417.7 | 740 to 1,327 | 602 to 931 |
-| Previous settings, blocks at place | 10,652, stopped at the limit | 6,796 | -5,859 | | |
+The blocks of cgn_mxu were routed again with the pins of the array stack (section 2), the row in 36 minutes at 4.6 GB and the accumulator group in 33 minutes at 3.3 GB. In the rest the 16 rows stand in one column, and each of the 6,810 nets between rows runs straight from pin to pin over 12.07 um with no buffer. At placement its worst WC setup path is -268.6 ps (-886.6 ps in all), from the input `sum_ready_i` through the grant of accumulator group 0 at the bottom of the die to the credit counter `reserved_q` near the top, over about 800 um of buffered wire. The worst path from register to register has +853 ps. A global route of that placement alone, with the clock as one net and no hold buffers, routed all 14,545 nets with no overflow, but the flow's clock tree and global route stages of the rest were not run.
 
-About 95 percent of the hold endpoints lie on the skew chains of the array and the step-tag chain, and most of their shortfall is not skew. A deskew stage whose launch and capture clocks part only at the last leaf buffers launches 49 ps after its clock (DFFHQx4) and must cover 11.6 ps of hold time, 25 ps of uncertainty and the 30 ps margin, so it lacks about 17 ps at zero skew. The repair adds about 9.4 ps per buffer (89,216 ps of shortfall before repair for 9,474 buffers), so the chains need about two buffers a stage, some 6,000 in all, whatever the tree. The remainder comes from skew between leaf buffers on one branch of the last H-tree level, which drives up to 9 leaf buffers over unbuffered wire (65 ps between two neighbouring leaf buffers in that example). Buffering those wires narrowed the register range from 399 to 243 ps but left the shortfall within 2 percent.
-
-cgn_sig passes in parts. `make pnr UNIT=cgn_sig NUM_CORES=5` on f9d1cdd, whose cgn_sig RTL equals that of 7bf8840, routed cgn_sig_hist to finish, wrote its abstract from 6_final and then routed the rest around it, in 62 minutes with a peak of 11.6 GB, beside one other detailed route of about 10 GB. The block macro of the rest covers 10,001.6 um2. The rest's registers are clocked 284 to 316 ps after the source at WC and the block clock pin at 138 ps, ahead of the block's own insertion delay of 191 to 205 ps. The whole row was floorplanned by `make pnr` with `PNR_BLOCKS_cgn_sig` empty on 0426c58 and was not routed. Every synthesis and floorplan of cgn_sig took less than 3 minutes and 0.6 GB on one core.
-
-cgn_sig was synthesized in three ways, with the results given in the table below. The floorplan adds one tie cell for each asynchronous set pin (3,679 whole).
-
-| Netlist | Cells at synthesis | Cells at floorplan | Flops | Area at synthesis (um2) |
-|---|---:|---:|---:|---:|
-| Whole, flattened | 47,645 | 51,328 | 6,368 | 6,229.7 |
-| Whole, cgn_sig_hist kept as a module | 42,964 | 46,646 | 6,368 | 5,958.0 |
-| In parts, block and rest | 26,870 + 15,918 = 42,788 | 30,414 + 16,056 = 46,470 | 3,804 + 2,564 | 3,687.1 + 2,254.2 |
-
-The second netlist was made by the flow's `synth` with a `SYNTH_CANONICALIZE_TCL` script that sets `keep_hierarchy` on `cgn_sig_hist$*`, as gate_hier.tcl does. Its WC setup slack of data paths at synthesis is +849 ps against +876 ps flattened.
-
-Nothing is optimized across the block boundary. The inputs of cgn_sig_hist carry no constants and all its outputs are used, and kept as a module inside cgn_sig it maps to 26,863 cells against 26,870 alone. The 4,857 cells come from ABC, which maps the flattened unit as one network and builds the 256 bin counters of cgn_sig_hist (3,328 flops) differently. Counted by the flops each cell drives, the counter update takes 16,153 cells flattened against 11,321 in the block, and the rest of cgn_sig takes 289 fewer. In the block most counter bits need one OAI22x1 ahead of the flop. Flattened, most take a NAND2x1 and an OA211x2 or AO32x1 with a one-load BUFx2 at the flop input, 2,672 such buffers in all, and the deepest counter input grows from 17 to 22 gate levels. The cell types that differ are given in the table below.
-
-| Cell | Whole, flattened | In parts | Difference |
-|---|---:|---:|---:|
-| BUFx2 | 7,215 | 4,115 | +3,100 |
-| OA211x2 | 6,041 | 4,030 | +2,011 |
-| NAND2x1 | 6,019 | 4,099 | +1,920 |
-| AO32x1 | 618 | 190 | +428 |
-| OR3x1 | 2,226 | 1,837 | +389 |
-| OAI22x1 | 856 | 3,557 | -2,701 |
-| Other types | 24,670 | 24,960 | -290 |
-| Total | 47,645 | 42,788 | +4,857 |
-
-Before the route above, the two layouts were estimated as in the table below, from the floorplan counts at about 30,000 cells an hour and 0.3 GB for every 1,000 cells (18 GB at 60,000). The route of the parts took 62 minutes against the 93 estimated, and 11.6 GB against 9.1, because the rate of this machine was better than the published one and clock tree synthesis added 3,637 cells to the block.
-
-| Layout | Cells at floorplan | Route time | Peak memory |
-|---|---:|---:|---:|
-| Whole, flattened | 51,328 | 103 min | 15.4 GB |
-| Whole, cgn_sig_hist kept as a module | 46,646 | 93 min | 14.0 GB |
-| cgn_sig_hist (block) | 30,414 | 61 min | 9.1 GB |
-| cgn_sig, rest | 16,056 | 32 min | 4.8 GB |
-
-cgn_sig is laid out in parts. A whole route would need 14 to 15 GB by the estimate and about 22 GB at the memory rate of cgn_trace, so the machine to itself, while the parts peak at the size of the block. The parts cost a second run, the block abstract and the open points of the parts method in section 6. A whole layout of cgn_sig should keep cgn_sig_hist as a module in synthesis, which saves 4,681 cells, about 10 minutes and 1.4 GB.
-
-The rest of cgn_vpu reads its 32 lanes from the abstracts of their placement. `make pnr UNIT=cgn_vpu PNR_STAGE=floorplan PNR_BLOCK_STAGE=place NUM_CORES=1` on 0426c58 reproduced 44,869 cells at synthesis and 50,877 at floorplan, and the run was then taken on to placement with the blocks kept. The two runs took 8 minutes, the lanes to placement included, and 11 minutes on one core and peaked at 0.7 and 2.2 GB, the latter in global placement (296 s). Placement results are given in the table below, with parasitics estimated from placement and ideal clocks.
-
-| Figure | WC | BC |
-|---|---:|---:|
-| Setup, data (ps) | +499.3 | +1,341.3 |
-| Hold, data (ps) | +1.0 | -27.6 |
-| Data endpoints failing hold | 0 | 706 |
-| Data endpoints below the 30 ps hold margin | 597 | 7,952 |
-
-The macro columns place legally. Detailed placement found no overlap, row or site problem and moved cells by 0.31 um on average and 27.7 um at most. Standard cells take 5.8 percent of the core and 41 percent with the macros, against a `PLACE_DENSITY` of 0.60. Routability-driven global placement did not reach its congestion target and kept about 3 percent of the routing tiles overflowed in its own estimate. A global route of the placement alone, with the clock as one unbuffered net and no hold buffers, routed all 63,788 nets with no overflow at 9.9 percent use of M2 to M7. Global placement removed the 3,704 synthesis buffers and added 1,657 port buffers and about 9,400 buffers on long wires, which gives the 58,241 cells. The worst setup path runs from `u_dw.prod_first_q` to `acc_first_i` of the depthwise lanes through five cells. `check_power_grid` finds every shape of VDD and VSS connected at placement.
-
-Every data endpoint that fails hold before clock tree synthesis has no logic on its path other than a port buffer, and most of them are write pins of register files. The register-file models ask 50 ps of hold at every slew in both corners, so with the 25 ps clock uncertainty the data must arrive 75 ps after the ideal edge. A port delivers it after the 20 ps minimum input delay and 7 ps of drive at BC (15 ps at WC), and a register after 48 to 58 ps of clock-to-output delay at BC. The worst floorplan paths are the 128 bits of `dw_rsp_rdata_i` into the depthwise word queue (`u_dw.u_fetch.u_words`) and the 128 bits of `rr_rsp_rdata_i` into the residual queue (`u_prefetch.u_res_queue`), both fakeregfile_64x64, at -47.8 ps at BC and -39.9 ps at WC. No lane pin fails hold. The worst lane input has +79 ps at WC and +26 ps at BC, so the insertion arcs of the lane models take no part. The input delays follow the clock of the reference register, and clock tree synthesis balances the macros against the registers, so the tree is not expected to remove these failures, and hold repair must raise each of them to the margin. The failing endpoints are counted by start and end in the table below, with the worst slack in ps.
-
-| Start to end | Floorplan WC | Floorplan BC | Placement WC | Placement BC |
-|---|---:|---:|---:|---:|
-| Input port to register-file write pin | 256 at -39.9 | 258 at -47.8 | 0 | 195 at -27.6 |
-| Register to register-file write pin | 0 | 2,579 at -27.3 | 0 | 511 at -26.6 |
-| `sum_i` to `acc_q`, and one port to a register | 512 at -19.1 | 513 at -11.3 | 0 | 0 |
-| Anything to a lane pin | 0 | 0 | 0 | 0 |
-
-Of the 7,952 endpoints below the margin at BC after placement, 1,315 are register-file writes, 566 are ports into registers, 80 are lane pins and 602 are other register-to-register paths. The other 5,389 are load-enable loops of a flop onto itself, the staging registers among them, and no clock tree changes their slack, so the 30 ps margin alone puts them up for hold repair.
-
-At synthesis the rest of cgn_vpu grew from 27,841 cells, 4,026 flops and 124 register files on 4b117f7 to 44,869 cells, 9,347 flops and 68 register files on 0426c58. Both flat figures were reproduced with the present flow settings. The growth was located with the flow's own synthesis of both commits under `SYNTH_HIERARCHICAL=1` and `SYNTH_MINIMUM_KEEP_SIZE=0`, added to the arguments of `make pnr UNIT=cgn_vpu`, which keeps every module and gives the figures in the table below. The hierarchical totals are 900 to 1,600 cells above the flat ones, because no logic is merged across module ports.
-
-| Part of the rest | Cells, 4b117f7 | Flops, 4b117f7 | Cells, 0426c58 | Flops, 0426c58 |
-|---|---:|---:|---:|---:|
-| cgn_vpu_param with its RAM wrappers and stages | 1,874 | 453 | 19,264 | 5,769 |
-| cgn_vpu, own logic | 5,209 | 1,395 | 5,465 | 1,395 |
-| cgn_vpu_dw, own logic | 15,274 | 1,385 | 15,270 | 1,390 |
-| Fetch, prefetch, output, queues and FIFOs | 6,415 | 864 | 6,430 | 864 |
-| Total, hierarchical | 28,772 | 4,097 | 46,429 | 9,418 |
-| Total, flat | 27,841 | 4,026 | 44,869 | 9,347 |
-
-The parameter buffers hold 17,390 of the 17,657 added cells and 5,316 of the added flops. Since 7cb6469 the records and depthwise weights are staged in registers (cgn_vpu_stage), which at full size replaced 64 flop arrays. At the place-and-route configuration these buffers were already register files, so the stages only add registers. They are a pointwise and a depthwise record stage of 864 bits each (16 lanes of 54 bits), a weight stage of 1,920 bits (16 lanes of 15 taps of 8 bits) and the two 864-bit records in use, 5,376 bits in all. Each bit is a flop with a two-gate load multiplexer and its share of the enable buffers, about 3.3 cells. The weight stage alone is 6,329 cells, each record stage 2,865, and cgn_vpu_param itself 7,178. The banks went from 88 fakeregfile_32x46 to 32 fakeregfile_64x64, which is the drop of 56 register files. The own logic of cgn_vpu grew by 256 cells with the staging handshake and the partial-word write of 6179c4f, and cgn_vpu_dw gained 5 flops with the fill request and the step-mask copies of d2ee05d.
-
-Since 25ffd9d an array of 16 lanes or fewer reads its records and weights straight from the register files, one bank per beat, and the stages and the two records in use are gone at the place-and-route configuration. Flow-style Yosys synthesis of cgn_vpu_param alone at that configuration gives 1,465 cells and 381 flops against 17,554 and 5,769 before, with 88 fakeregfile_32x46 in place of 32 fakeregfile_64x64, about 18,480 um2 of register files with their halos against 12,670 um2. The records reach the lanes about 218 ps after the clock, inside the 750 ps input delay that the lane blocks were laid out for. The rest of cgn_vpu has not been laid out again since, so the figures above are those of 0426c58.
+The blocks of cgn_beam place, and the rest of cgn_beam places its macro columns legally at 41 percent utilization. `check_power_grid` on that placement finds every shape of VDD and VSS connected. On a floorplan it reports unconnected instances, because the tie cells that the floorplan inserts are placed only in global placement. cgn_beam_search global-routes with no overflow at 47 percent use of M2. The figures of cgn_beam_search are those of global routing on estimated parasitics. cgn_beam_queue was taken to global route by `make pnr UNIT=cgn_beam_queue PNR_STAGE=grt NUM_CORES=2` and then routed alone on seven threads in 21 minutes of detailed routing with a peak of 12.0 GB, its violations falling from 14,342 after the first iteration to none after the sixth, and it ends with only +2 ps of WC setup slack.
 
 ## 5 Gate-level runs
 
@@ -217,33 +138,30 @@ The gate-level runs take the netlist of cgn_top_pnr at the place-and-route confi
 
 Verilator uses the flip-flops of dv/gate/cgn_gate_flops.v, because it does not evaluate the UDP tables of the PDK sequential models. Each simulator build and run is capped at `GATE_MEM_LIMIT` of address space (7,000,000 KB by default) and each step at `GATE_TIMEOUT` (5,400 s by default). A target fails on a missing tool, netlist, cell model, Liberty or testbench file, on a crash or time-out, and when the testbench reports a failure or no pass.
 
-The latest runs, on the RTL of f76566e with NUM_CORES=1, JOBS=1 and the 7 GB cap beside a detailed route, gave the figures in the table below. Since then the synthesized RTL of cgn_vpu (direct parameter reads at 16 lanes), cgn_mxu (the row counter wrap), cgn_trace (one rewritten expression) and cgn_beam_search (one renamed register) has changed, and the gate-level runs were not repeated.
+The latest runs, on the RTL of 5202d0f with NUM_CORES=1, JOBS=1 and the 7 GB cap beside the detailed routes of other units, gave the figures in the table below. The synthesized RTL has not changed since. The time of `make gate-smoke` includes the split and the unit libraries.
 
 | Target | Result | Time | Peak memory | RTL |
 |---|---|---:|---:|---|
-| `make gate-netlist` | 1,128,627 cells in 84 modules | 666 s | 3.06 GB | f76566e |
-| `make gate-smoke` | 169 cells with 0 mismatches, `smoke` 35 passed, 0 failed | 1,873 s | 3.26 GB | f76566e |
-| `make gate-xcheck` | 845 checks, 0 unknown, PASS | 280 s | 5.27 GB | f76566e |
+| `make gate-netlist` | 1,112,518 cells in 84 modules | 667 s | 3.05 GB | 5202d0f |
+| `make gate-smoke` | 169 cells with 0 mismatches on 192,569 patterns, `smoke` 35 passed, 0 failed | 2,334 s | 3.47 GB | 5202d0f |
+| `make gate-xcheck` | 845 checks, 0 unknown, PASS | 354 s | 5.18 GB | 5202d0f |
 
 ## 6 Limits
 
 Release 1.0 is not declared, because not every unit has passed `make pnr`. The open points are listed below.
 
-- cgn_top has not been laid out as a whole, and cgn_sig and cgn_spad are the only units in parts that have passed.
-- The rest of cgn_mxu passes clock tree synthesis only with 9,474 hold buffers for 4,110 registers. About 6,000 of them are set by the hold budget of a skew-chain stage (25 ps uncertainty and 30 ps margin against 49 ps from clock to output at BC) and would remain at zero skew, and no tree setting tried went below 9,474 (section 4).
-- In the rest of cgn_mxu 14 of the 20 block clock pins have no leaf buffer and hang on a chain of long-wire buffers from `repair_clock_nets`. The three upper accumulator groups share one of them and are clocked at 677 to 843 ps at BC against 564 ps for group 0. Only the three pairs of row clock pins 4.1 um apart form macro clusters, so `-macro_clustering_max_diameter 5` changes nothing.
-- Global routing of the rest of cgn_mxu has not finished. On 0426c58 it was stopped in its overflow iterations at iteration 25 of 30 after about 75 minutes, when the run was ended, each iteration taking longer than the one before, with the overflow reported at 12,989 after 5 iterations, 11,159 after 10, 7,136 after 15, 5,517 after 20 and 1,884 after 25, almost all on the nets between rows.
-- The pins of cgn_mxu_row are placed by its own run on all four edges (psum_i has 102 pins on the right, 83 at the bottom, 75 at the top and 60 on the left), and the macro placer sets the 16 rows in a snake in which rows 5 and 6 and rows 11 and 12 are not neighbours. Many of the 454 nets between consecutive rows therefore run across other rows, where only M6 and M7 are free.
-- The rest of cgn_dma has not been detailed-routed, and its two block clock pins hang without a leaf buffer at about 200 ps slew. On 88692eb it again reached global routing with no overflow and the same slack, and its detailed route was stopped before it began, because it would have followed the 20 GB detailed route of cgn_spad and left no time for CI.
+- cgn_top has not been laid out as a whole, and cgn_sig, cgn_spad and cgn_dma are the only units in parts that have passed.
+- On 0426c58 the rest of cgn_mxu passed clock tree synthesis only with 9,474 hold buffers for 4,110 registers. About 6,000 of them would remain even at zero skew, because a deskew stage launches about 49 ps after its clock at BC against 11 ps of hold time, 25 ps of uncertainty and the 30 ps margin. No clock tree setting tried went below 9,474.
+- On 0426c58, in the rest of cgn_mxu, 14 of the 20 block clock pins had no leaf buffer and hang on a chain of long-wire buffers from `repair_clock_nets`. The three upper accumulator groups share one of them and are clocked at 677 to 843 ps at BC against 564 ps for group 0. Only the three pairs of row clock pins 4.1 um apart form macro clusters, so `-macro_clustering_max_diameter 5` changes nothing.
+- The clock tree, global route and detailed route of the rest of cgn_mxu have not been run on the array stack. Before it, on 0426c58, global routing was stopped at its 25th of 30 overflow iterations with 1,884 overflows, almost all on the nets between rows, which the stack now makes straight.
+- At placement the rest of cgn_mxu misses setup at WC by 268.6 ps on the credit return from `sum_ready_i` at the bottom of the column to `reserved_q` at its top, about 800 um of wire in one cycle. A register stage on that return, or a wider and shorter row, would be needed if timing repair after the clock tree does not close it.
+- The detailed route of the rest of cgn_dma peaked at 22.5 GB of the machine's 23 GB, and its two block clock pins hang without a leaf buffer at about 200 ps slew.
 - The detailed route of the rest of cgn_spad peaked at 20.1 GB, and its routed BC hold ends at +10 ps on `win_cmd_i[16]` to the block pin `u_win/cmd_i[16]`, a path with no logic, inside the 30 ps margin.
-- The detailed route of cgn_beam_queue has been started four times from its stored global route and never finished, once ended by the out-of-memory killer at 7.0 GB.
-- cgn_beam_search has reached placement only, and at 34,848 cells it is at the top of what one run can route here.
-- The macro columns of cgn_beam have not been taken through placement. Those of cgn_spad route with 0 DRC. Those of cgn_vpu place legally and global-route without overflow before clock tree synthesis, but have not been routed with a clock tree and hold buffers.
-- `check_power_grid` fails on the floorplan of cgn_beam on unplaced tie cells.
-- The rest of cgn_vpu has 7,952 data endpoints below the 30 ps hold margin at BC after placement. 1,315 are zero-logic writes into register files, whose models ask 50 ps of hold, and 5,389 are load-enable loops of a flop onto itself. Its clock tree synthesis and hold repair have not been run.
+- cgn_beam_queue ends routing with +2 ps of WC setup slack, so any change to it must be timed again. Its detailed route peaked at 12.0 GB, and earlier runs of it were ended beside other routes by the out-of-memory killer or stopped before they ended.
+- cgn_beam_search has 42,629 cells after clock tree synthesis and has not been detail-routed. By the memory of the other routes its detailed route needs 12 to 15 GB, so it must run alone.
+- The rest of cgn_vpu (on 0426c58, older RTL) has 7,952 data endpoints below the 30 ps hold margin at BC after placement. 1,315 are zero-logic writes into register files, whose models ask 50 ps of hold, and 5,389 are load-enable loops of a flop onto itself. Its clock tree synthesis and hold repair have not been run.
 - The rest of cgn_vpu was 58,241 cells at placement on 0426c58, above the 51,529 of cgn_trace, the largest design routed here. The 5,376 staging flops behind most of that growth are gone at this configuration since 25ffd9d, which leaves an estimated 42,000 cells, but the rest has not been laid out again.
-- The rest of cgn_sig ends detailed routing at +19 ps of BC hold, inside the 30 ps margin, because nothing repairs hold after routing.
+- Nothing repairs hold after detailed routing, so routed BC hold ends inside the 30 ps margin, for example at +17 ps in cgn_trace and +19 ps in the rest of cgn_sig.
 - cgn_vpu is above cgn_mxu, with 203,632 cells in its lanes alone, because the depthwise engine keeps its own requantizers for throughput.
-- Nothing repairs hold after detailed routing, and routed BC hold ends as low as +17 ps (cgn_trace), inside the 30 ps margin.
 - The reference pin is the first flop by name and can be clocked early (767 ps against a median of 810 ps at BC in the rest of cgn_mxu).
 - Clock tree synthesis balances block insertion delay against the registers on averages only, so the spread within each tree is left to the tree options.
