@@ -76,8 +76,8 @@ OpenROAD flow for the synthesis, layout and gate-level targets. The make targets
 | `make gate-smoke`     | The `smoke` test on that netlist in Verilator                                   |
 | `make gate-xcheck`    | Reset of that netlist from X in Icarus Verilog, every control output checked    |
 
-`make test` ends with a `N passed, M failed, K skipped` line. A test named in `KNOWN_FAIL` (today `numpy_beam` and
-`small_idle_held`, listed under known issues) still runs, but its failure is counted as skipped and does not fail the
+`make test` ends with a `N passed, M failed, K skipped` line. A test named in `KNOWN_FAIL` (today `numpy_beam`, listed
+under known issues) still runs, but its failure is counted as skipped and does not fail the
 target.
 
 CI runs `.ci/run`, which installs make, g++, Python 3, NumPy and ccache where they are missing, checks for Verilator 5,
@@ -110,14 +110,14 @@ are given in the following table.
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
 | Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.00 % | <= 10 % | `make test` (`slot_swap`, default build) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
-| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 730 of 755 (96.69 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
-| Margins of the 25 float64 misses in that run | eleven negative and four zero, seven from 3e-16 to 1.4e-8 nats, three of 0.069, 0.30 and 0.73 nats | reported | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 13,411 of 13,411 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.8 % lines (5,327 of 5,339), 99.6 % branches (1,364 of 1,370); 121 of 122 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
+| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 774 of 806 (96.0 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Margins of the 32 float64 misses in that run | twelve negative and six zero, ten from 3e-16 to 1.4e-8 nats, four of 0.29, 0.30, 0.60 and 0.73 nats | reported | `make test` (`numpy`, `beam_check.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 13,808 of 13,808 | all | `make test` (`numpy`, `check_conv.py`) |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,327 of 5,331), 99.7 % branches (1,363 of 1,367); 129 of 130 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
 | cgn_dma requests of every client ending at 2^40 and one beat past it, and the request counters of cgn_dma at and one past their bounds, one simulation per case | 24 of 24 cases, each run past a bound reporting its own assertion by name | every case | `make unit-run-dma_bounds` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
-| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (2c1f793) | 25.8 min, every check passed, `make test` 97 passed, 0 failed, 2 known failures (`numpy_beam`, `small_idle_held`) | aim of 30 min | `.ci/run` |
-| Peak of the summed resident memory of every process of that run | 12.3 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
+| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (ffd9421) | 18.3 min and 131.0 CPU minutes, every check passed, `make test` 100 passed, 0 failed, 1 known failure (`numpy_beam`) | aim of 30 min | `.ci/run` |
+| Peak of the summed resident memory of every process of that run | 8.5 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
 
 ### 4.2 Formal
 
@@ -150,7 +150,7 @@ following table (`syn/README.md`, section 1).
 | cgn_dma, RTL before 993c2dc | 48,778 | 8,755 | 29 | +1,068 | `make synth-cgn_dma` |
 | cgn_spad | 224,237 | 11,322 | 128 | +1,287 | `make synth-cgn_spad` |
 | cgn_seq | 30,821 | 4,322 | 0 | +732 | `make synth-cgn_seq` |
-| cgn_mxu_row | 43,578 | 4,552 | 0 | +787 | `make synth-cgn_mxu_row` |
+| cgn_mxu_row | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | 42a81f6 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
 | cgn_mxu without rows | 113,962 | 68,582 | 256 | +826 | `make synth-cgn_mxu` |
 | cgn_vpu_lane | 4,969 | 241 | 0 | +751 | `make synth-cgn_vpu_lane` |
 | cgn_vpu_dw_lane | 7,758 | 375 | 0 | +502 | `make synth-cgn_vpu_dw_lane` |
@@ -161,21 +161,20 @@ following table (`syn/README.md`, section 1).
 ### 4.4 Place and route
 
 The units and blocks that `make pnr` has routed at the place-and-route size with the present constraints are given in
-the following table. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace (one lane) were laid out whole, and cgn_sig
-and cgn_spad in parts, each block first and then the rest around the block's abstract. The other rows are blocks of
-larger units, routed on M2 to M5 (`syn/README.md`). Slack is that of data paths, and the RTL column names the commit
-of main that was routed.
+the following table. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace (one lane) were laid out whole, and cgn_sig,
+cgn_spad and cgn_dma in parts, each block first and then the rest around the blocks' abstracts. The other rows are
+blocks of larger units, routed on M2 to M5 (`syn/README.md`). Slack is that of data paths, and the RTL column names
+the commit of main that was routed.
 
 Every row routes the synthesized RTL of the present commit. Between the commit of each row and now, the RTL of those
 units changed only in assertions, in comments, in the simulation-only hand-off checker of cgn_sig, in the way
 cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values, and in cgn_trace by one
 expression of the logit bank release, rewritten with the same terms (`(A && S) || (B && S) || (C && S) || D` as
 `((A || B || C) && S) || D`), which was not laid out again. The routes of cgn_cmd, cgn_seq and
-cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The detailed route of cgn_trace peaked at
-22.1 GB, so it must run alone on a machine of 24 GB. The detailed route of the rest of cgn_spad peaked at 20.1 GB. Its first
-run was ended by the machine's out-of-memory killer at 12.4 GB in detailed routing beside the route of cgn_dma_tile,
-and it was resumed from its stored global route. The resumed detailed route took 78 minutes on four threads, 16 of
-them held while the route of cgn_dma_tile ended.
+cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The detailed routes of cgn_trace, the rest
+of cgn_spad and the rest of cgn_dma peaked at 22.1, 20.1 and 22.5 GB, so each must run alone on a machine of 24 GB.
+The rest of cgn_dma took 67 minutes on seven threads after its blocks, and the blocks of cgn_mxu were routed again
+with the pins of the array stack (`syn/README.md`, section 2).
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
@@ -186,10 +185,12 @@ them held while the route of cgn_dma_tile ended.
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | 7bf8840 | `make pnr UNIT=cgn_trace NUM_CORES=4` |
 | cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
-| cgn_mxu_row | 13,088 | 1,688.3 | 0 | +724 | +58 | +1,263 | +26 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
-| cgn_mxu_acc | 4,962 | 3,247.9 | 10 | +993 | +77 | +1,391 | +24 | 0 | 15c25e1 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
-| cgn_dma_tile | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | 88692eb | `make pnr UNIT=cgn_dma_tile NUM_CORES=2` |
-| cgn_dma_wr | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | 88692eb | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
+| cgn_mxu_row | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | 42a81f6 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_acc | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | 42a81f6 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
+| cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | 42a81f6 | `make pnr-block-cgn_dma_tile UNIT=cgn_dma NUM_CORES=4` |
+| cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | 42a81f6 | `make pnr-block-cgn_dma_wr UNIT=cgn_dma NUM_CORES=2` |
+| cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +619 | +77 | +786 | +17 | 0 | 42a81f6 | `make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1 NUM_CORES=7` |
+| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | 42a81f6 | `make pnr UNIT=cgn_beam_queue NUM_CORES=7` |
 | cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
 | cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
 | cgn_vpu_lane | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | 8750d4e | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
@@ -198,30 +199,31 @@ them held while the route of cgn_dma_tile ended.
 ### 4.5 Gate level
 
 The gate-level runs of the following table used the netlist of cgn_top_pnr from the flow's own synthesis
-(`syn/README.md`, section 5). They were not repeated after the RTL changes of cgn_vpu, cgn_mxu, cgn_trace and cgn_beam_search
-that followed f76566e.
+(`syn/README.md`, section 5), on the RTL of 5202d0f. The synthesized RTL has not changed since.
 
 | Run | Result | Target | RTL | Make target |
 |-----|--------|--------|-----|-------------|
-| Flow synthesis of cgn_top_pnr, one module per unit and repeated block | 1,128,627 cells in 84 modules | none | f76566e | `make gate-netlist` |
-| `smoke` on that netlist in Verilator | 35 passed, 0 failed | passes | f76566e | `make gate-smoke` |
-| Reset of that netlist from X in Icarus Verilog, control outputs checked in reset and 64 cycles after | 845 checks, 0 unknown | 0 unknown | f76566e | `make gate-xcheck` |
+| Flow synthesis of cgn_top_pnr, one module per unit and repeated block | 1,112,518 cells in 84 modules | none | 5202d0f | `make gate-netlist` |
+| `smoke` on that netlist in Verilator | 35 passed, 0 failed | passes | 5202d0f | `make gate-smoke` |
+| Reset of that netlist from X in Icarus Verilog, control outputs checked in reset and 64 cycles after | 845 checks, 0 unknown | 0 unknown | 5202d0f | `make gate-xcheck` |
 
 ## 5 Known issues
 
 - Layout is incomplete, so release 1.0 is not declared. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace pass
-  whole and cgn_sig and cgn_spad pass in parts, but the rests of cgn_mxu, cgn_dma, cgn_beam and cgn_vpu and the
-  blocks cgn_beam_search and cgn_beam_queue have not been routed, and cgn_top has not been laid out as a whole. The
-  rest of cgn_dma reaches global routing with no overflow on 88692eb (+643/+77 ps WC and +775/+29 ps BC), and its
-  detailed route, which would follow the 20 GB route of cgn_spad on this machine, was stopped before it began so
-  that CI could run alone. The rest of cgn_vpu (on older RTL) and cgn_beam_search reach placement, the rest of
-  cgn_beam reaches floorplan, and cgn_beam_queue has no finished detailed route (`syn/README.md`, sections 4 and 6).
-- The rest of cgn_mxu passes clock tree synthesis with 9,474 hold buffers for its registers
-  (`make pnr UNIT=cgn_mxu PNR_STAGE=grt PNR_BLOCK_STAGE=cts PNR_BLOCK_KEEP=1 NUM_CORES=2`, stage 4_cts, +106 ps setup
-  and +29 ps hold at WC, +30 ps hold at BC). About 6,000 of them are needed even at zero skew, because a stage of the
-  array's skew chains launches about 49 ps after its clock at BC against 11 ps of hold time, 25 ps of uncertainty and
-  the 30 ps margin. Global routing was stopped at its 25th of 30 overflow iterations with 1,884 overflows, almost all
-  on the nets between rows, whose pins lie on all four edges of the row block.
+  whole and cgn_sig, cgn_spad and cgn_dma pass in parts, but the rests of cgn_mxu, cgn_beam and cgn_vpu and the
+  block cgn_beam_search have not been routed, and cgn_top has not been laid out as a whole. The rest of cgn_mxu
+  reaches placement with its rows stacked in one column, cgn_beam_search reaches global routing with no overflow,
+  the rest of cgn_beam reaches placement with its power grid connected, and the rest of cgn_vpu reaches placement on
+  older RTL (`syn/README.md`, sections 4 and 6).
+- cgn_beam_queue passes `make pnr UNIT=cgn_beam_queue NUM_CORES=7` with only +2 ps of WC setup slack. Its
+  detailed route needs 12.0 GB, and earlier runs of it were ended beside other routes by the out-of-memory killer or
+  stopped before they ended. The detailed routes of cgn_trace, cgn_spad and cgn_dma each need the machine alone.
+- On the stacked floorplan the rest of cgn_mxu misses WC setup by 268.6 ps at placement, on the credit return from
+  `sum_ready_i` at the bottom of the row column to `reserved_q` at its top, about 800 um of wire
+  (`make pnr UNIT=cgn_mxu PNR_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=2`). Its clock tree and routes have not been run
+  on this floorplan. On the earlier floorplan its clock tree needed 9,474 hold buffers, about 6,000 of them even at
+  zero skew, because a stage of the array's skew chains launches about 49 ps after its clock at BC against 11 ps of
+  hold time, 25 ps of uncertainty and the 30 ps margin.
 - cgn_trace passes `make pnr UNIT=cgn_trace` with 9,002 hold buffers at clock tree synthesis (2.8 percent of its
   area), because its macro rows spread the register tree over five strips with about 135 ps of skew at BC. Its
   detailed route peaked at 22.1 GB of the machine's 23 GB.
@@ -246,9 +248,9 @@ that followed f76566e.
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
 - No top-level test holds off an INT8 write of cgn_sig (0 of 72 hand-offs in `b2b_stage`), so
   `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
-- The float64 decoder check misses its gate, 730 of 755 (96.7 %) against 98 % (`.ci/run` of 2c1f793, `make test`),
-  and `numpy_beam` stays in `KNOWN_FAIL`. Of the 25 misses, eleven have negative margins (the lane found the likelier
-  prefix), four zero and seven below 1.5e-8 nats. On the dump of 207a7c9 the three larger misses of that run, 0.15 nats
+- The float64 decoder check misses its gate, 774 of 806 (96.0 %) against 98 % (`.ci/run` of ffd9421, `make test`),
+  and `numpy_beam` stays in `KNOWN_FAIL`. Of the 32 misses, twelve have negative margins (the lane found the likelier
+  prefix), six zero and ten below 1.5e-8 nats. On the dump of 207a7c9 the three larger misses of that run, 0.15 nats
   (`array_counters`) and 0.30 and 1.19 nats (`raw_areas`), were traced frame by frame with `dv/py/beam_trace.py`. In
   each, a group of candidates with equal Q5.16 scores reaches past place 8 on a frame where several classes share the
   largest logit, and the lane keeps the members offered first, as the Decoder Lanes Specification, section 3.6,
@@ -256,22 +258,27 @@ that followed f76566e.
   saturation leave the lane's bases unchanged, and a search in 60 decimal digits ends on bases 1.4 to 30.4 nats less
   likely than the lane's. The float64 search itself resolves such ties by its own rounding, so on these chunks the
   gate measures how ties fall. The chunks of the small tests changed with the testbench's random streams in 2c1f793,
-  and of its three larger misses (0.069 nats in `idle_held`, 0.30 and 0.73 nats in `raw_areas`) only the 0.30 nats
-  chunk is one of those traced. The gate and its population are kept as the Verification Plan fixes them, and the
+  and of the four larger misses of ffd9421 (0.29 and 0.30 nats, 0.60 nats in the new `cpl_clear` and 0.73 nats) none
+  has been traced frame by frame. The gate and its population are kept as the Verification Plan fixes them, and the
   proposed sentence for the specification is in the Verification Plan, section 2.4, not adopted.
-- `make coverage` of 2c1f793 no longer hits seven lines and three branches of cgn_vpu_lane (line 51, `round_const` with
-  a zero shift, and lines 97 to 109, the saturating arms of `sat8` and `sat16`), which earlier runs hit. The drop has not
-  been traced.
-- `idle_held` fails one of its 120 checks on seed 1 of the present commit (`make test`, listed in `KNOWN_FAIL`):
-  EVENTS.COMPLETION reads 1 while the test holds the write response of a new chunk's completion, although CQ_TAIL
-  has not moved. It passed on seeds 1 to 3 when it was written on 88692eb, before the RTL changes of cgn_vpu, cgn_mxu,
-  cgn_trace and cgn_top that followed. The event is raised only on a completion write response, so the bit is suspected to come from the
-  previous chunk's response landing after the test clears EVENTS, but this has not been traced.
+- Verilator 5.052 folds away the line counters of the saturating arms of `sat8` and `sat16` and the zero-shift arm of
+  `round_const` in cgn_vpu_lane, so `make coverage` lists them as uncounted, and the cover points `cp_vpu_sat8_high`,
+  `cp_vpu_sat8_low`, `cp_vpu_sat16_high`, `cp_vpu_sat16_low`, `cp_vpu_shift_zero` and the three `cp_vpu_dw_` points
+  stand for them. From c77d8c3 to 2c1f793 the report took their copies on the symbol table's shared array for counted
+  points and listed them as missed. It now reads the classes' own arrays only.
+- These cover points read internal names of cgn_vpu and cgn_vpu_lane (`shifted`, `k3`, `tag_q`), so a rename breaks
+  the coverage build, and the saturation of the residual add has no cover point of its own.
+- At the top level the RTL's logits reach the checks only through the decoded bases. A logit rail one count low at
+  +32,767, injected into the dumped logits of `requant_rails` in Python, changed the bases of 1 of 10 chunks, so such
+  a fault would mostly pass the top-level tests. The `vpu` unit test compares every logit with its reference.
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
 - No analysis shows that the weight tile fetches of a verified program stay within its weight image beyond the bounds
   that VERIFY checks (Interface Specification, section 7.3). The simulation assertion `a_wgt_top` of cgn_dma flags a
   tile request that ends above 2^40, and `make unit-run-dma_bounds` shows that it fires.
-- A full `.ci/run` took 44.9 minutes on this machine in an earlier stop and 22.8 minutes at the last commit, against the
-  aim of 30, because machines here differ in load. The coverage builds and runs repeat most of the test step.
+- A full `.ci/run` of ffd9421 took 18.3 minutes and 131.0 CPU minutes on this machine, against 36.0 minutes and
+  250.7 CPU minutes on 42a81f6. Most of the difference came from the vpu and mtab testbench builds, in which
+  Verilator copied stimulus functions with fully unrolled loops into every call site (about 120 MB of C++ per build),
+  and which are now built with `--unroll-count 4`. Their coverage builds keep the default. The coverage builds and runs
+  still repeat most of the test step.
