@@ -132,13 +132,27 @@ module cgn_mxu
     end
   end
 
-  // Output credits, taken at admission of a last-pass vector
+  // Output credits, taken at admission of a last-pass vector and returned one
+  // cycle after the pop. The pop is registered beside the accumulator groups,
+  // which lie at the far end of the row stack from the admission logic, so the
+  // return has a whole cycle of wire. Returning late only holds a credit one
+  // cycle longer.
+  logic sum_pop_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_pop_q <= 1'b0;
+    end else begin
+      sum_pop_q <= sum_pop;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_q <= '0;
     end else begin
       case ({
-        admit && head.last, sum_pop
+        admit && head.last, sum_pop_q
       })
         2'b10:   reserved_q <= reserved_q + 1'b1;
         2'b01:   reserved_q <= reserved_q - 1'b1;
