@@ -290,6 +290,353 @@ def candidate_table(tree, f, runs, marks, reference):
 
 
 # -----------------------------------------------------------------------------
+# Classification of misses
+# -----------------------------------------------------------------------------
+# The lane's search (fixed point) and the float64 search of beam_check.py run on one set of
+# survivors, each candidate carrying both values. At every frame the candidates are ranked
+# three ways:
+#
+#   lane   by Q5.16 score, equal scores in offer order (Decoder Lanes Specification, 3.6)
+#   float  by float64 score, equal scores in offer order (beam_check.py)
+#   tie    by Q5.16 score, equal Q5.16 scores by float64 score, then offer order
+#
+# The tie ranking keeps every decision of the lane that its fixed-point scores make and
+# changes only the order within groups of equal Q5.16 score (and with it the offer order of
+# later frames and rank 0 of the last frame). A frame where the tie ranking keeps another
+# set than the float64 ranking is an arithmetic frame: there the Q5.16 values themselves,
+# or a discard at LZ (section 3.5), differ from float64. Each miss gets one class:
+#
+#   (c) the lane's bases differ from the search of the specification (lane_check.py, with
+#       hashes and queue merges): a decoder fault;
+#   (a) the tie search ends on the float64 bases and every group that it reorders lies
+#       within one Q5.16 step in float64: ordering the lane's equal scores otherwise, and
+#       nothing else, gives the float64 result, so the miss comes from the order of equal
+#       scores that section 3.6 fixes; arithmetic frames that do not change the bases are
+#       listed with it;
+#   (b) the tie search ends elsewhere, or a reordered group spans a Q5.16 step or more in
+#       float64: the Q5.16 values of sections 2.2 to 2.4 (the Q5.13 log-softmax, the
+#       interpolated log-add, saturation) order candidates otherwise than float64, and the
+#       tie search with one approximation removed at a time tells which;
+#   (?) none of these reproduces the float64 bases, or the searches here do not reproduce
+#       the lane or beam_check.py: trace the chunk by hand.
+#
+# The population and the gate are those of beam_check.py, which this code only reads.
+LANE, FLOAT, TIE = "lane", "float", "tie"
+
+
+def hybrid_search(fixed, floating, width, tree, rule_of, resume=None):
+    """Search whose survivors follow rule_of(frame) in (LANE, FLOAT, TIE).
+
+    Returns one record per frame: (kept, candidates, survivors), kept being a dictionary
+    of the ranked node lists under every rule, candidates a dictionary node -> (fixed
+    score, float64 score, offer index). Survivors keep renormalized Q5.16 values (section
+    3.7) and absolute float64 values (as beam_check.py). With resume = (k, record) of an
+    earlier search of the same numbers, frames before k are taken from that record.
+    """
+    X, Y = fixed, floating
+    survivors = [(0, (0, X.zero, 0), (0.0, Y.zero, 0.0))]
+    frames = []
+    start = 0
+    if resume is not None and resume[0] > 0:
+        start, earlier = resume
+        frames = list(earlier[:start])
+        survivors = frames[-1][2]
+    for f, (yx, yf) in enumerate(zip(X.logp, Y.logp)):
+        if f < start:
+            continue
+        rank = {s[0]: i for i, s in enumerate(survivors)}
+        candidates = []
+        for node, (xpb, xpnb, xs), (fpb, fpnb, fs) in survivors:
+            last = tree.last[node]
+            x_pb = X.add(xs, yx[0])
+            f_pb = Y.add(fs, yf[0])
+            x_pnb = X.add(xpnb, yx[last]) if last else X.zero
+            f_pnb = Y.add(fpnb, yf[last]) if last else Y.zero
+            parent = tree.parent[node]
+            if last and parent in rank:
+                _, (ppb, _, ps), (qpb, _, qs) = survivors[rank[parent]]
+                repeat = last == tree.last[parent]
+                x_pnb = X.log_add(x_pnb, X.add(ppb if repeat else ps, yx[last]))
+                f_pnb = Y.log_add(f_pnb, Y.add(qpb if repeat else qs, yf[last]))
+            candidates.append((node, (x_pb, x_pnb), (f_pb, f_pnb)))
+            for base in range(1, 5):
+                grown = tree.extend(node, base)
+                if grown in rank:
+                    continue
+                candidates.append((grown, (X.zero, X.add(xpb if base == last else xs, yx[base])),
+                                   (Y.zero, Y.add(fpb if base == last else fs, yf[base]))))
+        scored = []
+        for index, (node, (x_pb, x_pnb), (f_pb, f_pnb)) in enumerate(candidates):
+            scored.append((node, (x_pb, x_pnb, X.log_add(x_pb, x_pnb)), (f_pb, f_pnb, Y.log_add(f_pb, f_pnb)), index))
+        fixed_live = [c for c in scored if c[1][2] != X.zero]
+        float_live = [c for c in scored if c[2][2] != Y.zero]
+        ranked = {
+            LANE: sorted(fixed_live, key=lambda c: c[1][2], reverse=True)[:width],
+            FLOAT: sorted(float_live, key=lambda c: c[2][2], reverse=True)[:width],
+            TIE: sorted(fixed_live, key=lambda c: (c[1][2], c[2][2]), reverse=True)[:width],
+        }
+        kept = ranked[rule_of(f)]
+        best = max(c[1][2] for c in kept if c[1][2] != X.zero) if any(c[1][2] != X.zero for c in kept) else 0
+        survivors = [(node, tuple(X.renorm(v, best) for v in xv), fv) for node, xv, fv, _ in kept]
+        frames.append(({rule: [c[0] for c in r] for rule, r in ranked.items()},
+                       {c[0]: (c[1][2], c[2][2], c[3]) for c in scored}, survivors))
+    return frames
+
+
+def final_text(tree, frames, rule):
+    return tree.text(frames[-1][0][rule][0])
+
+
+def tie_group(frames, f, fixed, width):
+    """Equal Q5.16 scores at place W of the lane ranking: (members, places, score)."""
+    kept, candidates, _ = frames[f]
+    lane = kept[LANE]
+    if len(lane) < width:
+        return None
+    edge = candidates[lane[-1]][0]
+    members = sum(1 for x, _, _ in candidates.values() if x == edge)
+    above = sum(1 for x, _, _ in candidates.values() if x != fixed.zero and x > edge)
+    return members, width - above, edge
+
+
+def arithmetic_pairs(frames, f, fixed):
+    """Candidates that float64 keeps and the tie ranking drops, and the reverse."""
+    kept, candidates, _ = frames[f]
+    tie, flt = set(kept[TIE]), set(kept[FLOAT])
+    return sorted(flt - tie, key=lambda n: candidates[n][2]), sorted(tie - flt, key=lambda n: candidates[n][2])
+
+
+def spec_bases(logits, width):
+    path, _ = lane_check.decode(logits, width, lane_check.Hash(48))
+    return "".join(beam_check.BASES[c] for c in path if c)
+
+
+def classify_chunk(directory):
+    """Returns (class, reason, margin, details) for one chunk."""
+    logits, meta, width, observed = read_chunk(directory)
+    exact_logp = beam_check.log_softmax(logits)
+    expected = beam_check.prefix_beam_search(exact_logp, width)
+    margin = 0.0
+    if expected != observed:
+        margin = (beam_check.ctc_log_probability(exact_logp, expected)
+                  - beam_check.ctc_log_probability(exact_logp, observed))
+    details = [f"{directory}: {len(logits)} frames, width {width}, margin {margin:.6g} nats"]
+
+    # (c): the lane against the search of the specification, with hashes and merges
+    spec = spec_bases(logits, width)
+    if spec != observed:
+        first = next((i for i, (a, b) in enumerate(zip(spec, observed)) if a != b), min(len(spec), len(observed)))
+        return "c", (f"lane bases differ from the search of the specification (lane_check.py) at base {first}: "
+                     f"{len(spec)} bases expected, {len(observed)} observed"), margin, details
+
+    tree = Tree()
+    fixed = FixedNumbers(logits)
+    floating = FloatNumbers(logits, "exact")
+    frames = len(logits)
+
+    def run(rule_of, numbers=fixed, resume=None):
+        return hybrid_search(numbers, floating, width, tree, rule_of, resume)
+
+    lane = run(lambda f: LANE)
+    flt = run(lambda f: FLOAT)
+    tie = run(lambda f: TIE)
+    checks = (final_text(tree, lane, LANE) == observed, final_text(tree, flt, FLOAT) == expected)
+    details.append(f"lane-rule search equals the lane's bases: {checks[0]}; float-rule search equals "
+                   f"beam_check.py: {checks[1]}")
+    if not all(checks):
+        return "?", "the searches of this script do not reproduce the lane or beam_check.py", margin, details
+
+    def differs(record, f, a, b):
+        return set(record[f][0][a]) != set(record[f][0][b])
+
+    def group_text(record, f):
+        group = tie_group(record, f, fixed, width)
+        if group is None:
+            return "queue not full"
+        members, places, edge = group
+        return f"{members} candidates of equal Q5.16 score {edge / 65536:+.6f} nats for {places} of {width} places"
+
+    def spread_text(record, f):
+        group = tie_group(record, f, fixed, width)
+        if group is None:
+            return ""
+        candidates = record[f][1]
+        values = [v for x, v, _ in candidates.values() if x == group[2] and v != floating.zero]
+        lane_kept = set(record[f][0][LANE])
+        tie_kept = set(record[f][0][TIE])
+        swapped = sum(1 for n in tie_kept - lane_kept if candidates[n][0] == group[2])
+        if not values:
+            return ""
+        return (f", float64 {max(values) - min(values):.3g} nats apart, {swapped} of the lane's places go to "
+                f"other members in float64 order")
+
+    def arithmetic_text(record, f):
+        kept_float, kept_tie = arithmetic_pairs(record, f, fixed)
+        candidates = record[f][1]
+        best_f = max(candidates[n][1] for n in record[f][0][FLOAT])
+        discarded = [n for n in kept_float if candidates[n][0] == fixed.zero]
+        swapped = len(kept_float) - len(discarded)
+        below = [best_f - candidates[n][1] for n in discarded]
+        text = f"frame {f}: "
+        if discarded:
+            text += (f"{len(discarded)} candidates at LZ in the lane (discarded, 3.5) that float64 keeps "
+                     f"{min(below):.1f} to {max(below):.1f} nats below its best")
+        if swapped or kept_tie:
+            text += f"{'; ' if discarded else ''}{swapped} live candidates ordered otherwise across place {width}"
+        return text, swapped or kept_tie
+
+    arith = [f for f in range(frames) if differs(tie, f, TIE, FLOAT)]
+    arith_texts = [arithmetic_text(tie, f) for f in arith]
+    order_swaps = [f for f, (_, swapped) in zip(arith, arith_texts) if swapped]
+    # Frames where the float64 order of equal Q5.16 scores changes the survivors or only their order, which
+    # decides the offer order of the next frame and, at the last frame, rank 0
+    lane_ties = [f for f in range(frames) if lane[f][0][LANE] != lane[f][0][TIE]]
+    tie_ties = [f for f in range(frames) if tie[f][0][LANE] != tie[f][0][TIE]]
+    lane_sets = sum(1 for f in lane_ties if differs(lane, f, LANE, TIE))
+    tie_text = final_text(tree, tie, TIE)
+    details.append(f"tie search (equal Q5.16 scores in float64 order) ends on the float64 bases: "
+                   f"{tie_text == expected}; that order differs from the lane's at {len(lane_ties)} frames of the "
+                   f"lane search, {lane_sets} of them changing its survivor set, and {len(tie_ties)} of the tie "
+                   f"search")
+
+    # Widest float64 spread of a group of equal Q5.16 scores whose members the float64 order keeps or ranks
+    # otherwise, over the lane search: below one Q5.16 step the group is a tie at the lane's resolution
+    widest = 0.0
+    for f in lane_ties:
+        kept, candidates, _ = lane[f]
+        for v in {candidates[n][0] for n in kept[LANE] + kept[TIE]}:
+            if [n for n in kept[LANE] if candidates[n][0] == v] != [n for n in kept[TIE] if candidates[n][0] == v]:
+                values = [y for x, y, _ in candidates.values() if x == v and y != floating.zero]
+                widest = max(widest, max(values) - min(values))
+    step = 1.0 / fixed.scale
+    details.append(f"widest float64 spread of a reordered group of equal Q5.16 scores: {widest:.3g} nats "
+                   f"({widest / step:.3g} Q5.16 steps)")
+
+    # Survivors of the last frame that share the lane's best score
+    last_kept, last_candidates, _ = lane[-1]
+    top = last_candidates[last_kept[LANE][0]][0]
+    sharing = [n for n in last_kept[LANE] if last_candidates[n][0] == top]
+    values = [last_candidates[n][1] for n in sharing]
+    final_tie = len(sharing) > 1
+    line = f"last frame: {len(sharing)} survivors share the best Q5.16 score"
+    if final_tie:
+        line += (f", float64 {max(values) - min(values):.3g} nats apart; full CTC log P of them (last bases) "
+                 + ", ".join(f"{tree.text(n)[-6:]}: {beam_check.ctc_log_probability(exact_logp, tree.text(n)):.4f}"
+                             for n in sharing))
+    details.append(line)
+    details.append(f"arithmetic frames of the tie search: {len(arith)}, {len(order_swaps)} with live candidates "
+                   f"ordered otherwise")
+    details += ["  " + text for text, _ in arith_texts[:6]]
+    first_set = next((f for f in lane_ties if differs(lane, f, LANE, TIE)), None)
+    if first_set is not None:
+        details.append(f"lane search, first frame where the float64 order of ties changes its survivor set: "
+                       f"{first_set}, logits {[int(v) for v in logits[first_set]]}, {group_text(lane, first_set)}"
+                       f"{spread_text(lane, first_set)}")
+
+    if tie_text == expected:
+        # Tie frames that decide: lane order before k and float64 order from k on, float64 order up to k and
+        # lane order after it, and float64 order at frame k alone
+        first_needed = max((k for k in lane_ties
+                            if final_text(tree, run(lambda f, k=k: TIE if f >= k else LANE, resume=(k, lane)),
+                                          TIE) == expected), default=None)
+        last_needed = min((k for k in tie_ties
+                           if final_text(tree, run(lambda f, k=k: TIE if f <= k else LANE, resume=(k + 1, tie)),
+                                         TIE if k == frames - 1 else LANE) == expected), default=None)
+        alone = [k for k in lane_ties
+                 if final_text(tree, run(lambda f, k=k: TIE if f == k else LANE, resume=(k, lane)),
+                               TIE if k == frames - 1 else LANE) == expected]
+        details.append(f"float64 order of ties needed from frame {first_needed} (lane order before it) and up to "
+                       f"frame {last_needed} (lane order after it); frames where it alone suffices: {alone}")
+        decisive = (frames - 1 if frames - 1 in alone and final_tie else
+                    next((k for k in alone if differs(lane, k, LANE, TIE)), alone[0]) if alone else first_needed)
+        shared = sum(1 for row in logits if sum(1 for v in row if v == row.max()) > 1)
+        if decisive is not None:
+            details.append(f"deciding frame {decisive}: logits {[int(v) for v in logits[decisive]]}, lane: "
+                           f"{group_text(lane, decisive)}{spread_text(lane, decisive)}")
+        where = (f"the float64 order at frame {decisive} alone gives them ({len(alone)} such frames)" if alone else
+                 f"it is needed from frame {first_needed} to {last_needed}")
+        discards = (f"; the lane's other differences are {len(arith)} frames of LZ discards (2.4, 3.5), which "
+                    f"do not change the bases" if arith and not order_swaps else
+                    f"; {len(order_swaps)} frames order live candidates otherwise, which do not change the bases"
+                    if order_swaps else "")
+        at = (f"the lane has {group_text(lane, decisive)}{spread_text(lane, decisive)}"
+              if decisive != frames - 1 or not final_tie else
+              f"{len(sharing)} survivors of the last frame share the best Q5.16 score, "
+              f"float64 {max(values) - min(values):.3g} nats apart")
+        reason = (f"tie: ordering only the lane's equal Q5.16 scores by float64 gives the float64 bases; "
+                  f"{where}, where {at}; reordered groups at most {widest:.2g} nats apart in float64 "
+                  f"({widest / step:.2g} Q5.16 steps); {shared} of {frames} frames share the largest logit"
+                  f"{discards}")
+        if widest >= step:
+            # Equal Q5.16 scores that float64 separates by a step or more come from the arithmetic
+            return "b", "arithmetic behind equal scores: " + reason, margin, details
+        return "a", reason, margin, details
+
+    # (b): the approximation whose removal, with ties in float64 order, gives the float64 bases
+    variants = [
+        ("rounded float64 log-probabilities", FixedNumbers(logits, "float")),
+        ("a rounded exact log-add", FixedNumbers(logits, table=False)),
+        ("no saturation", FixedNumbers(logits, saturate=False)),
+        ("all three", FixedNumbers(logits, "float", False, False)),
+        ("all three and 40 fraction bits", FixedNumbers(logits, "float", False, False, 40)),
+    ]
+    explained = []
+    for label, numbers in variants:
+        record = run(lambda f: TIE, numbers)
+        same = final_text(tree, record, TIE) == expected
+        details.append(f"tie search with {label}: float64 bases: {same}")
+        if same:
+            explained.append(label)
+    if not explained:
+        return "?", "neither the tie order nor a removed approximation gives the float64 bases", margin, details
+    # Frames where the Q5.16 scores rank the kept candidates otherwise than float64, the set aside
+    ranked = [f for f in range(frames) if tie[f][0][TIE] != tie[f][0][FLOAT]]
+    first = order_swaps[0] if order_swaps else ranked[0] if ranked else None
+    where = f"first at frame {first}"
+    if first is not None:
+        kept, candidates, _ = tie[first]
+        place = next(i for i, (m, n) in enumerate(zip(kept[TIE], kept[FLOAT])) if m != n)
+        ours, theirs = kept[TIE][place], kept[FLOAT][place]
+        x = (candidates[ours][0] - candidates[theirs][0]) / fixed.scale
+        y = candidates[ours][1] - candidates[theirs][1]
+        where += (f", where at place {place} the Q5.16 scores put {tree.text(ours)[-8:] or 'the empty prefix'} "
+                  f"{x:.3g} nats above {tree.text(theirs)[-8:] or 'the empty prefix'}, which float64 scores "
+                  + (f"{abs(y):.3g} nats {'below' if y < 0 else 'above'} it" if y else "equal to it"))
+    reason = (f"arithmetic: with equal Q5.16 scores in float64 order the lane still ends elsewhere; the Q5.16 "
+              f"values rank candidates otherwise than float64 at {len(ranked)} frames, {len(arith)} of them "
+              f"changing the survivor set; {where}; float64 bases with {explained[0]}"
+              + (f" (also {', '.join(explained[1:])})" if explained[1:] else ""))
+    return "b", reason, margin, details
+
+
+def classify(paths, threshold, jobs, verbose):
+    directories = []
+    for path in paths:
+        if (path / "logits.npy").exists():
+            directories.append(path)
+        else:
+            directories.extend(sorted(p.parent for p in path.rglob("logits.npy")))
+    with multiprocessing.Pool(jobs) as pool:
+        results = [r for r in pool.map(beam_check.check_chunk, directories, chunksize=1) if r is not None]
+    misses = [r for r in results if r["observed"] != r["expected"]]
+    equal = len(results) - len(misses)
+    print(f"{equal} of {len(results)} chunks equal, {len(misses)} misses, "
+          f"{sum(1 for r in misses if r['margin'] > threshold)} with a margin above {threshold:g} nats")
+    traced = [r["directory"] for r in misses if r["margin"] > threshold]
+    with multiprocessing.Pool(jobs) as pool:
+        classes = pool.map(classify_chunk, traced, chunksize=1)
+    counts = {}
+    for directory, (label, reason, margin, details) in zip(traced, classes):
+        counts[label] = counts.get(label, 0) + 1
+        print(f"({label}) {directory} margin {margin:.4g} nats: {reason}")
+        if verbose:
+            for line in details[1:]:
+                print("    " + line)
+    print("classes: " + ", ".join(f"({k}) {v}" for k, v in sorted(counts.items())) if counts else "classes: none")
+    return 1 if counts.get("c") or counts.get("?") else 0
+
+
+# -----------------------------------------------------------------------------
 # Survey of every dumped chunk
 # -----------------------------------------------------------------------------
 def read_chunk(directory):
@@ -356,7 +703,13 @@ def main():
     parser.add_argument("--floor", type=float, default=30.0,
                         help="leave survivors this many nats below the best out of the comparison")
     parser.add_argument("--variants", action="store_true", help="decode with one rule changed at a time")
+    parser.add_argument("--classify", action="store_true",
+                        help="classify every beam_check.py miss below path whose margin is above --threshold")
+    parser.add_argument("--threshold", type=float, default=1e-6, help="margin in nats above which --classify traces")
+    parser.add_argument("--details", action="store_true", help="with --classify, print the frames behind each class")
     args = parser.parse_args()
+    if args.classify:
+        return classify([args.path], args.threshold, args.jobs, args.details)
     if args.survey:
         return survey(sorted(p.parent for p in args.path.rglob("logits.npy")), args.jobs)
 
