@@ -815,6 +815,18 @@ therefore not lane errors, and on chunks whose logits tie the float64 search is 
 rather than a reference. The statement above that exact ties resolve as in the lane holds only for scores that are
 equal in float64.
 
+``beam_trace.py --classify`` repeats this for every miss whose margin is above a threshold (1e-6 nats by default).
+It first decodes the chunk with the search of the specification, as ``lane_check.py`` does, and a difference from the
+lane's bases is a decoder fault. It then runs the lane's search again with the members of every group of equal Q5.16
+score ordered by their float64 scores and nothing else changed. A miss whose bases then become the float64 bases, with
+every reordered group lying within one Q5.16 step in float64, is an order of equal scores as section 3.6 fixes it.
+Any other miss is put down to the Q5.16 arithmetic or left for a trace by hand. On the 32 misses of the run of
+c74830c (774 of 806 chunks) the four above 1e-6 nats, 0.60 nats (``cpl_clear``), 0.29 nats (``idle_held``) and 0.30
+and 0.73 nats (``raw_areas``), are all orders of equal scores, with the deciding groups 9e-16 to 2e-9 nats apart in
+float64. Of all 32, 26 are orders of equal scores and the six of zero margin come from the log-add table, which puts
+two prefixes of one constant-logit chunk one Q5.16 step apart where float64 has them 4e-16 nats apart. None is a
+decoder fault.
+
 Proposed addition to the Decoder Lanes Specification, section 3.6 (proposed, not adopted): "Candidates whose
 scores differ by less than the resolution of the Q5.16 format, or only by terms more than 12 nats below them, have
 equal scores in the lane and keep their offer order. Where such a group reaches past place W, as it often does on

@@ -248,19 +248,15 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
 - No top-level test holds off an INT8 write of cgn_sig (0 of 72 hand-offs in `b2b_stage`), so
   `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
-- The float64 decoder check misses its gate, 774 of 806 (96.0 %) against 98 % (`.ci/run` of ffd9421, `make test`),
-  and `numpy_beam` stays in `KNOWN_FAIL`. Of the 32 misses, twelve have negative margins (the lane found the likelier
-  prefix), six zero and ten below 1.5e-8 nats. On the dump of 207a7c9 the three larger misses of that run, 0.15 nats
-  (`array_counters`) and 0.30 and 1.19 nats (`raw_areas`), were traced frame by frame with `dv/py/beam_trace.py`. In
-  each, a group of candidates with equal Q5.16 scores reaches past place 8 on a frame where several classes share the
-  largest logit, and the lane keeps the members offered first, as the Decoder Lanes Specification, section 3.6,
-  requires. The float64 search separates them by 8e-14 to 2e-9 nats. Exact log-probabilities, an exact log-add or no
-  saturation leave the lane's bases unchanged, and a search in 60 decimal digits ends on bases 1.4 to 30.4 nats less
-  likely than the lane's. The float64 search itself resolves such ties by its own rounding, so on these chunks the
-  gate measures how ties fall. The chunks of the small tests changed with the testbench's random streams in 2c1f793,
-  and of the four larger misses of ffd9421 (0.29 and 0.30 nats, 0.60 nats in the new `cpl_clear` and 0.73 nats) none
-  has been traced frame by frame. The gate and its population are kept as the Verification Plan fixes them, and the
-  proposed sentence for the specification is in the Verification Plan, section 2.4, not adopted.
+- The float64 decoder check misses its gate, 774 of 806 (96.0 %) against 98 % (`make numpy` on c74830c), and
+  `numpy_beam` stays in `KNOWN_FAIL`. Of the 32 misses, twelve have negative margins (the lane found the likelier
+  prefix), six zero and ten below 1.5e-8 nats. `dv/py/beam_trace.py --classify` finds the lane's bases equal to the
+  search of the specification on every miss, and finds the four misses above 1e-6 nats (0.29 to 0.73 nats) to be
+  orders of equal Q5.16 scores that the Decoder Lanes Specification, section 3.6, fixes, with the float64 search
+  separating the members by 9e-16 to 2e-9 nats (Verification Plan, section 2.4). The float64 search resolves such
+  ties by its own rounding, so on these chunks the gate measures how ties fall. The gate and its population are kept
+  as the Verification Plan fixes them, and the proposed sentence for the specification is in the Verification Plan,
+  section 2.4, not adopted.
 - Verilator 5.052 folds away the line counters of the saturating arms of `sat8` and `sat16` and the zero-shift arm of
   `round_const` in cgn_vpu_lane, so `make coverage` lists them as uncounted, and the cover points `cp_vpu_sat8_high`,
   `cp_vpu_sat8_low`, `cp_vpu_sat16_high`, `cp_vpu_sat16_low`, `cp_vpu_shift_zero` and the three `cp_vpu_dw_` points
