@@ -205,7 +205,46 @@ Bit    Name            Set when
 
 Each event counts in one cycle, its event cycle E. From then on the flag reads as set in every read whose AR
 handshake is in cycle E or later, until a write of 1 clears it, and with its enable bit set irq_o is high from cycle
-E + 1. The event cycles of COMPLETION, ERROR and FATAL are given in section 5.2.
+E + 1. The event cycle of each flag is given in the following table, counted from the port event that causes it: the
+B handshake in cycle N of a completion write (section 5.2), the R handshake in cycle R of the last beat with ID 4
+that a LOAD or VERIFY reads, or the AW and W handshake in cycle C of a SLOT_CMD write.
+
+==============  ==========================================================================  ====================
+Flag            Cause                                                                       Event cycle
+==============  ==========================================================================  ====================
+COMPLETION      Completion write answered OKAY, B handshake in N                            N + 3
+ERROR           Completion write of a status other than OK answered OKAY, B handshake in N  N + 3
+FATAL           Completion write answered SLVERR or DECERR, B handshake in N                N + 3
+SLOT_DONE       LOAD ended, last beat in R                                                  R + 16 to R + 57
+SLOT_DONE       VERIFY ended after reading weights, last beat in R                          R + 16
+SLOT_DONE       VERIFY ended PROGRAM, which reads no weights, written in C                  C + 13
+SLOT_DONE       LOAD or VERIFY aborted by an ERASE written in C                             D to max(C + 13, D)
+SLOT_REFUSED    Command answered REFUSED or BUSY, or RANGE for a slot at or above           C + 2
+                NumSlots, written in C
+SLOT_REFUSED    Command answered RANGE for an unknown code or a LOAD past 2^40, written     C + 1
+                in C
+SLOT_EMPTY      RETIRE or ERASE written in C of a slot that holds no references,            C + 2
+                including an ERASE of an EMPTY or LOADING slot
+SLOT_EMPTY      Last reference of a RETIRING slot released by the completion write of the   N + 4
+                last chunk that held one, B handshake in N
+==============  ==========================================================================  ====================
+
+A LOAD takes one beat every other cycle, in the cycles that follow its SLOT_CMD write C by an even number of cycles,
+and each beat reaches it four cycles after its R handshake at the earliest. When every beat of the LOAD follows the
+one before by two cycles or more, SLOT_DONE is therefore raised in R + 16 if R - C is even and in R + 17 if it is
+odd. Beats that come faster wait for their turn, which delays SLOT_DONE by up to 40 cycles, so it is raised by
+R + 57 for any timing of the R beats. A VERIFY takes a beat in every cycle. A LOAD or VERIFY whose beats return
+SLVERR or DECERR still reads every beat and ends as given. For a LOAD or VERIFY aborted by an ERASE written in C, D
+is the event cycle that the rows above give for it, taken from the last beat it reads, which may belong to a burst
+issued after the ERASE (section 7.1). A LOAD, or a VERIFY that reads weights, that reads no beat at all has its
+event in C + 13.
+
+A read shows what an event reports no later than its flag. The load result, verified and STATUS.LOAD_BUSY of a LOAD
+or VERIFY are shown from E - 1, as are the EMPTY state and zero references of a slot that raises SLOT_EMPTY, and
+SLOT_CMD_RESULT and CMD_REFUSED show a refused command from E. CQ_TAIL, STATUS.HALTED and CQ_ERR_INDEX are shown
+from N + 2 (section 5.2). An accepted ACTIVATE raises no flag, and an accepted LOAD, VERIFY, RETIRE or ERASE raises
+only the flags given above. A command accepted with a SLOT_CMD write in C shows its effect in SLOT_STATUS from C + 1
+and the result OK in SLOT_CMD_RESULT from C + 2.
 
 The register port takes the AW and W of a write together in one cycle C and raises BVALID in cycle C + 1. A write of
 1 to a flag takes effect in cycle C, not at its response. It clears the events of cycle C - 1 and earlier, so a read

@@ -45,11 +45,16 @@ Name            Testbench                                      Scope
 ``dma_bounds``  ``dv/unit/dma/tb_cgn_dma_bounds.sv``           Every client's request ending at 2^40 and one beat past
                                                                it, request counters at and past their bounds
 ``mtab``        ``dv/unit/mtab/tb_cgn_mtab.sv``                Slot commands, LOAD, VERIFY, references, program reads,
-                                                               a hot swap
+                                                               a hot swap, the cycle of every command response,
+                                                               SLOT_EMPTY and SLOT_DONE, also of aborted runs, and the
+                                                               beat pacing of LOAD and VERIFY
 ``mxu``         ``dv/unit/mxu/tb_cgn_mxu.sv``                  Array sums on arrays 64, 16 and 12 wide, passes and
                                                                backpressure, sums held off over a pass, runs after
                                                                resets in four states
-``regs``        ``dv/unit/regs/tb_cgn_regs.sv``                Register map, access rules, events, counters, slot commands
+``regs``        ``dv/unit/regs/tb_cgn_regs.sv``                Register map, access rules, events, counters, slot commands,
+                                                               the event cycle and irq_o of every flag, a W1C in and
+                                                               after the event cycle, SLOT_CMD_RESULT against
+                                                               SLOT_REFUSED
 ``seq``         ``dv/unit/seq/tb_cgn_seq.sv``                  Loop nest, window and pass commands, depthwise ordering,
                                                                MaxLayers chunks of MaxSamples until the progress counts
                                                                wrap, at both configurations, the array class of every

@@ -585,9 +585,29 @@ module tb_cgn_mtab;
   int               m_eng_slot;
   bit               m_eng_abort;
   cgn_load_result_e m_eng_expect;
-  cgn_cmd_result_e  m_rsp_expect;
-  bit               m_rsp_pending;
-  bit               m_empty_expect;
+
+  // ---------------------------------------------------------------------------
+  // Event cycles, Interface Specification section 4.4
+  // ---------------------------------------------------------------------------
+  // Cycles of this block's ports. A command is answered RspLag cycles after its pulse, and
+  // SLOT_EMPTY comes EmptyLag cycles after the pulse of a RETIRE or ERASE that leaves the slot
+  // without references, or after the release of a RETIRING slot's last reference. SLOT_DONE comes
+  // DoneLag cycles after the cycle in which a LOAD or VERIFY takes its last read beat, or, when it
+  // has no read to wait for, after the pulse of the VERIFY or of the ERASE that aborts it. A LOAD
+  // takes beats in every other cycle, from the cycle after its pulse, and a VERIFY in every cycle.
+  // cgn_regs adds one cycle from the SLOT_CMD write to the pulse and none from these outputs to
+  // the event cycles, and cgn_dma at least four from an R handshake to the beat on this port.
+  localparam int unsigned RspLag   = 1;
+  localparam int unsigned EmptyLag = 1;
+  localparam int unsigned DoneLag  = 12;
+
+  cgn_cmd_result_e  rsp_due      [longint];
+  bit               empty_due    [longint];
+  longint           done_due;
+  longint           run_start;
+  longint           run_beats;
+  int               done_kind;
+  int unsigned      n_done_kind  [5];
 
   int unsigned      n_result       [       8];
   int unsigned      n_cmd          [       4];
@@ -609,8 +629,11 @@ module tb_cgn_mtab;
     end
     m_eng_busy     = 1'b0;
     m_eng_abort    = 1'b0;
-    m_rsp_pending  = 1'b0;
-    m_empty_expect = 1'b0;
+    rsp_due.delete();
+    empty_due.delete();
+    done_due       = -1;
+    run_start      = 0;
+    run_beats      = 0;
   endfunction
 
   function automatic void model_done();
@@ -657,8 +680,7 @@ module tb_cgn_mtab;
         endcase
       end
       n_cmd[res]++;
-      m_rsp_expect  = res;
-      m_rsp_pending = 1'b1;
+      rsp_due[cycle+RspLag] = res;
 
       if (res == CmdResultOk) begin
         unique case (op)
@@ -675,6 +697,9 @@ module tb_cgn_mtab;
             m_eng_abort  = 1'b0;
             erase_cycle  = -1;
             beats_asked  = 0;
+            run_start    = cycle;
+            run_beats    = ImageBeats;
+            done_due     = -1;
             m_eng_expect = range_bad(im.addr, ImageBeats) ? LoadResultBus : LoadResultOk;
           end
           SlotCmdVerify: begin
@@ -687,6 +712,9 @@ module tb_cgn_mtab;
             m_eng_abort = 1'b0;
             erase_cycle = -1;
             beats_asked = 0;
+            run_start   = cycle;
+            run_beats   = im.prog_ok ? im.weight_bytes / 32 : 0;
+            done_due    = -1;
             if (!im.prog_ok && !im.crc_ok) n_both++;
             if (!im.prog_ok) m_eng_expect = LoadResultProgram;
             else if (range_bad(im.weight_addr, im.weight_bytes / 32)) m_eng_expect = LoadResultBus;
@@ -720,8 +748,10 @@ module tb_cgn_mtab;
         took_empty = 1'b1;
       end
     end
-    m_empty_expect = took_empty;
-    if (took_empty) n_empty++;
+    if (took_empty) begin
+      empty_due[cycle+EmptyLag] = 1'b1;
+      n_empty++;
+    end
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -793,6 +823,7 @@ module tb_cgn_mtab;
   int            qual_slot_q  [NumLanes];
   int            qual_index_q [NumLanes];
   bit            quiet;
+  bit            hold_req;
   bit            force_cmd;
   bit            script_valid;
   cgn_slot_cmd_e script_op;
@@ -953,7 +984,7 @@ module tb_cgn_mtab;
     end
 
     // load client
-    load_req_ready = (held.size() == 0) && ($urandom_range(0, 3) != 0);
+    load_req_ready = !hold_req && (held.size() == 0) && ($urandom_range(0, 3) != 0);
     if (bursts.size() != 0 && bursts[0].ready_at <= cycle && (rsp_shown || $urandom_range(
         0, 3
       ) != 0)) begin
@@ -968,6 +999,24 @@ module tb_cgn_mtab;
 
   // Sampled on the rising edge, before the block's own updates land
   task automatic sample_cycle();
+    bit final_beat = 1'b0;
+
+    // SLOT_DONE exactly DoneLag cycles after the last read beat, the VERIFY or the ERASE
+    if (evt_slot_done || (m_eng_busy && cycle == done_due)) begin
+      string seen = evt_slot_done ? "raised" : "not raised";
+      check(evt_slot_done && m_eng_busy && cycle == done_due, $sformatf(
+            "SLOT_DONE %s in cycle %0d, expected in cycle %0d", seen, cycle, done_due));
+      if (evt_slot_done && m_eng_busy && cycle == done_due) n_done_kind[done_kind]++;
+    end
+
+    // Beat pacing of a LOAD or VERIFY while it waits for reads, which decides its SLOT_DONE cycle
+    if (m_eng_busy && done_due < 0 && cycle > run_start) begin
+      bit ready_ok = (load_rsp_ready == (m_eng_verify || ((cycle - run_start) % 2 == 1)));
+      check(ready_ok, ready_ok ? "" : $sformatf(
+            "%s beat ready %0d in cycle %0d after the command pulse", m_eng_verify ? "VERIFY" : "LOAD",
+            load_rsp_ready, cycle - run_start));
+    end
+
     // engine result first, as the block applied it on the previous edge
     if (evt_slot_done) begin
       check(m_eng_busy, "slot done event without a running load or verify");
@@ -975,13 +1024,15 @@ module tb_cgn_mtab;
     end
 
     // responses and events
-    check(slot_cmd_rsp_valid == m_rsp_pending, "command response timing");
-    if (slot_cmd_rsp_valid && m_rsp_pending) begin
-      check(slot_cmd_rsp == m_rsp_expect, $sformatf(
-            "command response %0d, expected %0d", slot_cmd_rsp, m_rsp_expect));
+    check(slot_cmd_rsp_valid == rsp_due.exists(cycle), "command response RspLag cycles after the pulse");
+    if (slot_cmd_rsp_valid && rsp_due.exists(cycle)) begin
+      check(slot_cmd_rsp == rsp_due[cycle], $sformatf(
+            "command response %0d, expected %0d", slot_cmd_rsp, rsp_due[cycle]));
     end
-    m_rsp_pending = 1'b0;
-    check(evt_slot_empty == m_empty_expect, "slot empty event");
+    rsp_due.delete(cycle);
+    check(evt_slot_empty == empty_due.exists(cycle),
+          "SLOT_EMPTY EmptyLag cycles after the command or the release");
+    empty_due.delete(cycle);
 
     // slot status
     for (int s = 0; s < NumSlots; s++) begin
@@ -1055,7 +1106,10 @@ module tb_cgn_mtab;
       rsp_shown = 1'b0;
       beat_pos++;
       if (beat_pos == bursts[0].beats) begin
-        if (bursts[0].final_burst) outstanding--;
+        if (bursts[0].final_burst) begin
+          outstanding--;
+          final_beat = 1'b1;
+        end
         void'(bursts.pop_front());
         beat_pos = 0;
       end
@@ -1064,6 +1118,16 @@ module tb_cgn_mtab;
     // commands and references of this cycle
     model_step(d_cmd_valid, d_cmd_op, d_cmd_slot, d_cmd_image, d_acq, d_acq_slot, d_rel,
                d_rel_slot);
+
+    // The run has no read left to wait for once every beat it asked for is taken and it has asked
+    // for all of them, or has been aborted
+    if (m_eng_busy && done_due < 0 && outstanding == 0 &&
+        (m_eng_abort || beats_asked >= run_beats)) begin
+      done_due = cycle + DoneLag;
+      if (m_eng_abort) done_kind = final_beat ? 3 : 4;
+      else if (run_beats == 0) done_kind = 2;
+      else done_kind = m_eng_verify ? 1 : 0;
+    end
   endtask
 
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1357,15 +1421,19 @@ module tb_cgn_mtab;
         if (verify) check(m_result[0] == LoadResultRunning, "VERIFY after a clean LOAD not taken");
         run(delay - 1);
 
+        // An ERASE in the cycle after the start meets a run that has taken no read, so that the
+        // run ends DoneLag cycles after the ERASE
         phase        = run_phase(total);
         script_valid = 1'b1;
         script_op    = SlotCmdErase;
         script_image = -1;
         waited       = 0;
+        hold_req     = (delay == 1);
         do begin
           run(1);
           waited++;
         end while ((script_valid || m_eng_busy) && waited < 20000);
+        hold_req = 1'b0;
         check(waited <= 400, $sformatf("%s erased after %0d cycles ended %0d cycles later", what,
                                        delay, waited));
 
@@ -1721,6 +1789,7 @@ module tb_cgn_mtab;
     failed      = 0;
     cycle       = 0;
     quiet       = 1'b0;
+    hold_req    = 1'b0;
     force_cmd   = 1'b0;
     script_valid = 1'b0;
     script_slot  = 0;
@@ -1735,6 +1804,7 @@ module tb_cgn_mtab;
     weight_next = 64'h40_0000_0000;
     for (int i = 0; i < 8; i++) n_result[i] = 0;
     for (int i = 0; i < 4; i++) n_cmd[i] = 0;
+    for (int i = 0; i < 5; i++) n_done_kind[i] = 0;
     n_empty      = 0;
     n_prog_reads = 0;
     n_qual_reads = 0;
@@ -1783,6 +1853,13 @@ module tb_cgn_mtab;
     check(n_cmd[CmdResultBusy] > 0 && n_cmd[CmdResultRange] > 0 && n_empty > 0, "command coverage");
     check(n_both > 0 && n_directed == 42, "VERIFY rule coverage");
     check(n_swap == 2 * RobDepth + 12, "hot swap steps");
+    $display("SLOT_DONE cycles checked: LOAD %0d, VERIFY %0d, VERIFY without reads %0d", n_done_kind[0],
+             n_done_kind[1], n_done_kind[2]);
+    $display("SLOT_DONE cycles checked: aborted with reads %0d, aborted without reads %0d",
+             n_done_kind[3], n_done_kind[4]);
+    for (int i = 0; i < 5; i++) begin
+      check(n_done_kind[i] != 0, $sformatf("SLOT_DONE cycle kind %0d covered", i));
+    end
     check(n_prog_reads > 100 && n_qual_reads > 100, "read coverage");
     for (int s = 0; s < NumSlots; s++) check(m_refs[s] == 0 && !m_eng_busy, "drained");
 

@@ -670,6 +670,7 @@ module tb_cgn_regs;
   // ---------------------------------------------------------------------------
   localparam logic [11:0] OffCtrl      = 12'h014;
   localparam logic [11:0] OffStatus    = 12'h018;
+  localparam logic [11:0] OffEvents    = 12'h020;
   localparam logic [11:0] OffEventEn   = 12'h024;
   localparam logic [11:0] OffClear     = 12'h028;
   localparam logic [11:0] OffSqBaseLo  = 12'h030;
@@ -901,6 +902,7 @@ module tb_cgn_regs;
     ring_top_directed("SQ", OffSqBaseLo, OffSqBaseHi, OffSqSize);
     ring_top_directed("CQ", OffCqBaseLo, OffCqBaseHi, OffCqSize);
     load_top_directed();
+    event_cycles_directed();
     req = '0;
   endtask
 
@@ -989,6 +991,236 @@ module tb_cgn_regs;
     lite_read("LOAD top: VERIFY answered OK", OffSlotResult, 32'h0);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Event cycles, Interface Specification section 4.4
+  // ---------------------------------------------------------------------------
+  // A flag's event counts in its event cycle E: a read whose AR handshake is in E or later shows
+  // it, and irq_o follows in E + 1. A write of 1 to the flag in cycle C clears the events of
+  // C - 1 and earlier and leaves that of C. The block-side event inputs count in the cycle they
+  // are high. A SLOT_CMD write whose AW and W handshake is in cycle C counts in C + 1 when
+  // cgn_regs answers it RANGE itself (unknown code, LOAD past 2^40), and in C + 2 when the slots
+  // refuse it, because cgn_mtab answers one cycle after the command pulse (its a_rsp_in_time).
+  // SLOT_CMD_RESULT shows the answer from the same read as the flag.
+  localparam int EvtLagInput   = 0;
+  localparam int EvtLagBadOp   = 1;
+  localparam int EvtLagRefused = 2;
+  localparam int EvtLead       = 2;
+  localparam int EvtSpan       = 12;
+  localparam int EvtNever      = 1000;
+
+  typedef enum int {
+    EvtCauseInput,
+    EvtCauseBadOp,
+    EvtCauseLoadTop,
+    EvtCauseRefused,
+    EvtCauseAccepted
+  } evt_cause_e;
+
+  typedef struct {
+    string       what;
+    int          flag;
+    evt_cause_e  cause;
+    logic [11:0] raddr;
+    int          read_at;
+    int          clear_at;
+  } evt_trial_t;
+
+  evt_trial_t  evt_trials[$];
+  int unsigned evt_trials_run;
+
+  function automatic int evt_lag(evt_cause_e cause);
+    case (cause)
+      EvtCauseInput:   return EvtLagInput;
+      EvtCauseBadOp:   return EvtLagBadOp;
+      EvtCauseLoadTop: return EvtLagBadOp;
+      EvtCauseRefused: return EvtLagRefused;
+      default:         return EvtNever;
+    endcase
+  endfunction
+
+  // The flag during cycle t, with its event in cycle e and a write of 1 to it in cycle c (none
+  // when c is negative)
+  function automatic bit evt_flag_in(int e, int c, int t);
+    return (e < t) && !(c >= 0 && e < c && c < t);
+  endfunction
+
+  function automatic string evt_at(string base, int cycle_offset);
+    if (cycle_offset == 0) return base;
+    if (cycle_offset < 0) return $sformatf("%s - %0d", base, -cycle_offset);
+    return $sformatf("%s + %0d", base, cycle_offset);
+  endfunction
+
+  function automatic void evt_add(string what, int flag, evt_cause_e cause, logic [11:0] raddr,
+                                  int read_at, int clear_at);
+    evt_trial_t trial;
+    string      base;
+    string      reg_name;
+    base     = "C";
+    reg_name = "SLOT_CMD_RESULT";
+    if (cause == EvtCauseInput) base = "P";
+    if (raddr == OffEvents) reg_name = "EVENTS";
+    trial.flag     = flag;
+    trial.cause    = cause;
+    trial.raddr    = raddr;
+    trial.read_at  = read_at;
+    trial.clear_at = clear_at;
+    trial.what     = $sformatf("%s, %s read with AR in %s", what, reg_name,
+                               evt_at(base, read_at - EvtLead));
+    if (clear_at >= 0) trial.what = {trial.what, ", W1C in ", evt_at(base, clear_at - EvtLead)};
+    evt_trials.push_back(trial);
+  endfunction
+
+  // Reads one cycle before the event cycle and in it, and for the block-side inputs a W1C in the
+  // event cycle and one cycle after it, each with a read taken together with the W1C
+  function automatic void evt_plan();
+    string names[6] = '{"COMPLETION", "ERROR", "FATAL", "SLOT_DONE", "SLOT_REFUSED", "SLOT_EMPTY"};
+    for (int flag = 0; flag < 6; flag++) begin
+      int e = EvtLead + EvtLagInput;
+      if (flag == EvtSlotRefuse) continue;
+      for (int d = -1; d <= 0; d++) begin
+        evt_add({names[flag], " input pulse in P"}, flag, EvtCauseInput, OffEvents, e + d, -1);
+      end
+      for (int d = 0; d <= 1; d++) begin
+        evt_add({names[flag], " input pulse in P"}, flag, EvtCauseInput, OffEvents, e + d, e + d);
+      end
+    end
+    for (int c = EvtCauseBadOp; c <= EvtCauseAccepted; c++) begin
+      evt_cause_e cause = evt_cause_e'(c);
+      string      what;
+      int         e;
+      case (cause)
+        EvtCauseBadOp:   what = "SLOT_REFUSED, unknown code written in C";
+        EvtCauseLoadTop: what = "SLOT_REFUSED, LOAD past 2^40 written in C";
+        EvtCauseRefused: what = "SLOT_REFUSED, refused by the slots, written in C";
+        default:         what = "SLOT_REFUSED, accepted by the slots, written in C";
+      endcase
+      e = EvtLead + ((cause == EvtCauseAccepted) ? EvtLagRefused : evt_lag(cause));
+      for (int d = -1; d <= 0; d++) begin
+        evt_add(what, EvtSlotRefuse, cause, OffEvents, e + d, -1);
+        evt_add(what, EvtSlotRefuse, cause, OffSlotResult, e + d, -1);
+      end
+    end
+  endfunction
+
+  // One trial from just after a negedge, cycles counted from its start. The cause is in cycle
+  // EvtLead: an input pulse P, or the AW and W handshake C of a SLOT_CMD write, which the slots
+  // answer one cycle after the command pulse. irq_o is compared with the flag in every cycle.
+  task automatic evt_trial(evt_trial_t trial);
+    int          e = EvtLead + evt_lag(trial.cause);
+    bit          pulse_prev = 0;
+    bit          got_r = 0;
+    logic [31:0] rdata = '0;
+    logic [ 1:0] rresp = '0;
+    string       irq_got = "";
+    string       irq_want = "";
+    logic [31:0] want;
+
+    lite_write({trial.what, ": clear every flag"}, OffEvents, 32'h3F, AxiRespOkay);
+    lite_write({trial.what, ": enable the flag"}, OffEventEn, 32'(1) << trial.flag, AxiRespOkay);
+    lite_read({trial.what, ": EVENTS clear before the trial"}, OffEvents, 32'h0);
+    for (int t = 0; t < EvtSpan; t++) begin
+      req.aw_valid       = 1'b0;
+      req.w_valid        = 1'b0;
+      req.ar_valid       = 1'b0;
+      req.w.strb         = 4'hF;
+      req.b_ready        = 1'b1;
+      req.r_ready        = 1'b1;
+      cpl_valid          = 1'b0;
+      cpl                = '0;
+      fatal              = 1'b0;
+      evt_slot_done      = 1'b0;
+      evt_slot_empty     = 1'b0;
+      slot_cmd_rsp_valid = pulse_prev;
+      slot_cmd_rsp       = (trial.cause == EvtCauseRefused) ? CmdResultRefused : CmdResultOk;
+      if (t == EvtLead) begin
+        if (trial.cause == EvtCauseInput) begin
+          case (trial.flag)
+            EvtCompletion: cpl_valid = 1'b1;
+            EvtErrorCpl: begin
+              cpl_valid  = 1'b1;
+              cpl.status = 8'(StatusBus);
+            end
+            EvtFatal:    fatal = 1'b1;
+            EvtSlotDone: evt_slot_done = 1'b1;
+            default:     evt_slot_empty = 1'b1;
+          endcase
+        end else begin
+          // Command code 6, LOAD of slot 2 with SLOT_MODEL past 2^40, or ACTIVATE of slot 2
+          req.aw_valid = 1'b1;
+          req.w_valid  = 1'b1;
+          req.aw.addr  = 32'(OffSlotCmd);
+          case (trial.cause)
+            EvtCauseBadOp:   req.w.data = 32'h0000_0206;
+            EvtCauseLoadTop: req.w.data = 32'h0000_0201;
+            default:         req.w.data = 32'h0000_0203;
+          endcase
+        end
+      end
+      if (t == trial.clear_at) begin
+        req.aw_valid = 1'b1;
+        req.w_valid  = 1'b1;
+        req.aw.addr  = 32'(OffEvents);
+        req.w.data   = 32'(1) << trial.flag;
+      end
+      if (t == trial.read_at) begin
+        req.ar_valid = 1'b1;
+        req.ar.addr  = 32'(trial.raddr);
+      end
+      #1;
+      check(!(req.aw_valid && req.w_valid) || (rsp.aw_ready && rsp.w_ready),
+            {trial.what, ": write taken in its cycle"});
+      check(!req.ar_valid || rsp.ar_ready, {trial.what, ": read taken in its cycle"});
+      if (rsp.r_valid && !got_r) begin
+        got_r = 1'b1;
+        rdata = rsp.r.data;
+        rresp = rsp.r.resp;
+      end
+      pulse_prev = slot_cmd_valid;
+      irq_got    = {irq_got, irq ? "1" : "0"};
+      irq_want   = {irq_want, evt_flag_in(e, trial.clear_at, t) ? "1" : "0"};
+      @(negedge clk);
+    end
+    slot_cmd_rsp_valid = 1'b0;
+
+    // A read with AR in cycle a is decoded in a + 1
+    check(got_r && rresp == AxiRespOkay, {trial.what, ": read answered OKAY"});
+    if (trial.raddr == OffEvents) begin
+      want = 32'(evt_flag_in(e, trial.clear_at, trial.read_at + 1)) << trial.flag;
+      check((rdata & (32'(1) << trial.flag)) == want, $sformatf(
+            "%s: flag read %0d, want %0d", trial.what, rdata[trial.flag], want[trial.flag]));
+    end else begin
+      // Pending until the answer, which is shown from the event cycle of a refusal, and in the
+      // same cycle after the write for an accepted command
+      int answer = EvtLead + EvtLagRefused;
+      case (trial.cause)
+        EvtCauseBadOp, EvtCauseLoadTop: begin
+          want   = 32'(CmdResultRange);
+          answer = EvtLead + EvtLagBadOp;
+        end
+        EvtCauseRefused: want = 32'(CmdResultRefused);
+        default:         want = 32'(CmdResultOk);
+      endcase
+      if (trial.read_at < answer) begin
+        check(rdata[31], $sformatf("%s: read %h, want pending", trial.what, rdata));
+      end else begin
+        check(rdata == want, $sformatf("%s: read %h, want %h", trial.what, rdata, want));
+      end
+    end
+    check(irq_got == irq_want, $sformatf("%s: irq_o over the trial %s, want %s", trial.what, irq_got,
+                                         irq_want));
+    evt_trials_run++;
+  endtask
+
+  // SLOT_MODEL is left one beat past the highest LOAD address, for the LOAD answered RANGE
+  task automatic event_cycles_directed();
+    lite_write("event cycles: SLOT_MODEL_HI", OffModelHi, 32'hFF, AxiRespOkay);
+    lite_write("event cycles: SLOT_MODEL_LO one beat past", OffModelLo, 32'hFFFF_FB00, AxiRespOkay);
+    evt_plan();
+    foreach (evt_trials[i]) evt_trial(evt_trials[i]);
+    lite_write("event cycles: clear every flag", OffEvents, 32'h3F, AxiRespOkay);
+    lite_write("event cycles: enables off", OffEventEn, 32'h0, AxiRespOkay);
+  endtask
+
   always @(posedge clk) begin
     if (rst_n && slot_cmd_valid) cmd_pulses++;
   end
@@ -1015,6 +1247,7 @@ module tb_cgn_regs;
     ring_top_seen      = 0;
     load_top_seen      = 0;
     cmd_pulses         = 0;
+    evt_trials_run     = 0;
     rst_n              = 1'b0;
     req                = '0;
     cpl_valid          = 0;
@@ -1068,6 +1301,8 @@ module tb_cgn_regs;
     check(bad_ops_seen != 0, "unknown slot command covered");
     check(ring_top_seen != 0, "ring register write past 2^40 covered");
     check(load_top_seen != 0, "LOAD past 2^40 covered");
+    check(evt_trials_run == 36, $sformatf("event cycle trials run: %0d of 36", evt_trials_run));
+    $display("regs event cycle trials: %0d", evt_trials_run);
     $display("regs test done, %0d same-cycle read and write pairs", same_cycle_hits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin
