@@ -1651,6 +1651,9 @@ SQ_HEAD advances at dispatch, entries below reusable          5.1        ``soak`
 SQ_TAIL moved back takes up to a lap of old entries           5.1        ``sq_rewind``                           added
 Completion at CQ_TAIL only while the ring has room            5.2        ``soak``                                yes
 CQ_TAIL advanced only by the completion write's response      5.2        ``idle_held``, ``refs_full``            traced
+CQ_TAIL shown from N + 2, COMPLETION, ERROR, FATAL and the    4.4, 5.2   every test (completion monitor)         added
+counters from N + 3, HALTED and CQ_ERR_INDEX from N + 2, W1C
+in C, irq_o in t after a read in t - 1, for every completion
 At most RobDepth chunks dispatched ahead of their completion  3, 5.1     ``refs_full``                           traced
 Completions written in ring order                             1, 5.2     ``cpl_order``                           traced
 Completion written after its chunk's result writes            1          ``cpl_order``                           traced

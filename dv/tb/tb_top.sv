@@ -205,6 +205,18 @@ module tb_top;
       .lane_active_i     (lane_active)
   );
 
+  // Completion cycles at the ports, every test
+  cgn_tb_cpl_mon u_cpl_mon (
+      .clk_i    (tb_if.clk_i),
+      .rst_ni   (tb_if.rst_ni),
+      .cycle_i  (tb_if.cycle),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .reg_req_i(reg_req),
+      .reg_rsp_i(reg_rsp),
+      .irq_i    (irq)
+  );
+
   // Array pass commands and completion writes, for perf
   initial begin
     forever begin
@@ -247,6 +259,7 @@ module tb_top;
 
     env = new(tb_if, Cfg, seed);
     env.run(test_name);
+    u_cpl_mon.report(test_name);
     if (env.dram.aborts_seen > 0) begin
       tb_info($sformatf("%0d aborted LOAD or VERIFY windows watched, %0d model load reads in them",
                         env.dram.aborts_seen, env.dram.abort_reads));
