@@ -1,42 +1,16 @@
 // =============================================================================
 // cgn_tb_cpl_mon.sv
-// Completion cycles at the ports: CQ_TAIL, the completion events, their counters and irq_o
+// Completion event and CQ_TAIL cycles at the ports
 // =============================================================================
 
-// A passive monitor of the top's ports only: the AXI4 write channels that carry the completion entries (AW, W and B
-// of ID 10) and the AXI4-Lite register port, with irq_o. It checks every completion of every test against the cycles
-// of Interface Specification sections 4.4 and 5.2, whatever the test drives:
+// Register values are seen only through the reads a test makes, so each read is checked against the value for
+// the cycle of its AR handshake. The effect of a register write is known only from its response, which can come
+// many cycles after the write is taken, so the model steps a cycle only once every write taken up to that cycle
+// has its response.
 //
-// - The B handshake of a completion write in cycle N (BVALID high with BID 10; BREADY must be high then) with OKAY
-//   shows CQ_TAIL advanced by one, to zero after CQ_SIZE - 1, from N + 2. Its event cycle is N + 3: COMPLETION,
-//   ERROR for a status other than OK (byte 4 of the entry's W beat) and the completion counters CPL_OK to CPL_DESC.
-// - With SLVERR or DECERR, STATUS.HALTED and CQ_ERR_INDEX (the ring index, that is CQ_TAIL) are shown from N + 2,
-//   FATAL has event cycle N + 3, and CQ_TAIL, COMPLETION, ERROR and the counters stay as they were.
-// - A flag reads as set from its event cycle E on. A write of 1 taken in cycle C (AW and W together) clears the
-//   events of C - 1 and earlier and leaves those of C and later; COUNTER_CLEAR does the same for its counters. A
-//   read whose AR handshake is in the cycle of a write shows the write's effect.
-// - With EVENT_EN unchanged, irq_o in cycle t is high exactly when a read with AR in t - 1 would show an enabled flag.
-//
-// CQ_TAIL, STATUS.HALTED, CQ_ERR_INDEX, the counters and the EVENTS flags are seen only through register reads, so
-// those rules are checked only on the reads a test makes: each read is checked against the value the rules give
-// for the cycle of its AR handshake, and the checked reads are counted. A read of CQ_TAIL that shows an entry must
-// also return its R response in N + 4 or later. Only COMPLETION, ERROR and FATAL are also checked at a port,
-// through irq_o, in every cycle. The SLOT_* flags have no port event, so irq_o is checked low only while their
-// enables are clear, and bits 5:3 of EVENTS are not checked.
-//
-// The effect of a register write is known only from its response, which may come many cycles after C when BREADY
-// is held low. The model therefore runs behind the ports: it steps a cycle only once every write taken up to that
-// cycle has its response, and irq_o and the read data wait for it.
-//
-// Beside the model of the specification, shadow models run with CQ_TAIL and the event cycle one cycle earlier, one
-// cycle later, and with a W1C taking effect at its response (C + 1). A checked read or irq_o cycle whose expected
-// value differs in a shadow model lies at the edge of a rule, and is counted as cycle-exact.
-//
-// A completion counts as checked once a read or an irq_o cycle has depended on it: a read of CQ_TAIL from N + 2 on,
-// a read that shows its flag set (or an irq_o cycle in which its flag is the only enabled one set, with the SLOT_*
-// enables clear) from its event cycle on before a clear, a counter read that holds it, or for a failed write a read
-// of STATUS or CQ_ERR_INDEX from N + 2 on. report() prints one line per test and fails a test whose completions
-// were all unchecked.
+// Shadow models with the event cycle one cycle early, one cycle late and with W1C at the response mark a checked
+// value as cycle-exact when only the specified cycle gives it. The SLOT_* flags have no completion event, so
+// irq_o is checked only while their enables are clear.
 
 // The monitor looks at a few fields of the wide channel structs.
 // verilator lint_off UNUSEDSIGNAL
