@@ -185,7 +185,8 @@ import "DPI-C" function void cgn_model_logp(
   input int frame,
   output bit [94:0] logp
 );
-// Q5.10 logits of the final layer for a frame, class c at [16c +: 16]
+// Q5.10 logits of the final layer for a frame, class c at [16c +: 16] as on the logit write port
+// of a lane (Decoder Lanes Specification, section 4.1), zeros past the last frame
 import "DPI-C" function void cgn_model_logits(
   input int handle,
   input int frame,

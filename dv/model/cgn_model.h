@@ -228,6 +228,11 @@ Prediction predict(uint64_t model_addr, uint64_t sample_addr, unsigned n, unsign
 // Completion fields and result area from a finished decode
 void finish(Prediction& pred);
 int check_result(const Prediction& pred, uint64_t result_addr);
+// Final-layer logits of one frame as the lane's logit write port carries them (Decoder Lanes
+// Specification, section 4.1): the Q5.10 logit of class c, two's complement, at bits [16c +: 16]
+// of the 80-bit word words[0..2], bits 80 to 95 zero. A frame at or past pred.frames gives zeros
+// and returns false. The DPI function cgn_model_logits returns these words.
+bool frame_logits(const Prediction& pred, unsigned frame, uint32_t words[3]);
 void dump(const Prediction& pred, const std::string& dir);
 
 // -----------------------------------------------------------------------------

@@ -92,6 +92,17 @@ Prediction predict(uint64_t model_addr, uint64_t sample_addr, unsigned n, unsign
   return pred;
 }
 
+bool frame_logits(const Prediction& pred, unsigned frame, uint32_t words[3]) {
+  words[0] = words[1] = words[2] = 0;
+  if (frame >= pred.frames || pred.logits.size() < size_t(pred.frames) * kNumClasses) return false;
+  for (unsigned c = 0; c < kNumClasses; ++c) {
+    uint32_t value = uint16_t(pred.logits[size_t(frame) * kNumClasses + c]);
+    unsigned bit = 16 * c;
+    words[bit / 32] |= value << (bit % 32);
+  }
+  return true;
+}
+
 int check_result(const Prediction& pred, uint64_t result_addr) {
   constexpr int kPrintLimit = 16;
   std::vector<uint8_t> seen(kResultAreaBytes);

@@ -167,13 +167,7 @@ void cgn_model_bp_word(int handle, int frame, svBitVecVal* word) {
 void cgn_model_logits(int handle, int frame, svBitVecVal* logits) {
   uint32_t words[3] = {};
   cgn::Prediction* pred = lookup(handle);
-  if (pred && frame >= 0 && unsigned(frame) < pred->frames) {
-    for (unsigned c = 0; c < cgn::kNumClasses; ++c) {
-      uint32_t value = uint16_t(pred->logits[size_t(frame) * cgn::kNumClasses + c]);
-      unsigned bit = 16 * c;
-      words[bit / 32] |= value << (bit % 32);
-    }
-  }
+  if (pred && frame >= 0) cgn::frame_logits(*pred, unsigned(frame), words);
   for (unsigned w = 0; w < 3; ++w) logits[w] = svBitVecVal(words[w]);
 }
 

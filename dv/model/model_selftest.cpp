@@ -529,6 +529,41 @@ bool image_crcs_valid(uint64_t model_addr) {
          image.header.weight_bytes % 32 == 0;
 }
 
+// The words of frame_logits (the DPI function cgn_model_logits) for every frame of a prediction:
+// each 16-bit field read back as a signed value is the final layer's logit of its class, bits 80
+// to 95 are zero, the log-probabilities that the lane decoded are the log-softmax of the fields,
+// and a frame past the last gives zeros. rails[0] and rails[1] count the fields at -32768 and 32767.
+void check_frame_logits(const Prediction& pred, const std::string& name, unsigned rails[2]) {
+  const std::vector<int16_t>& logits = pred.layers.back().logits;
+  unsigned wrong = 0;
+  rails[0] = rails[1] = 0;
+  unsigned wrong_logp = 0;
+  expect_eq(logits.size(), size_t(pred.frames) * kNumClasses, name + " final-layer logits per frame");
+  for (unsigned f = 0; f < pred.frames; ++f) {
+    uint32_t words[3];
+    bool inside = frame_logits(pred, f, words);
+    int16_t field[kNumClasses];
+    for (unsigned c = 0; c < kNumClasses; ++c) {
+      unsigned bit = 16 * c;
+      field[c] = int16_t(uint16_t(words[bit / 32] >> (bit % 32)));
+      wrong += !inside || field[c] != logits[size_t(f) * kNumClasses + c];
+      rails[0] += field[c] == -32768;
+      rails[1] += field[c] == 32767;
+    }
+    wrong += words[2] >> 16 != 0;
+    int32_t logp[kNumClasses];
+    log_softmax_q(field, logp);
+    for (unsigned c = 0; c < kNumClasses; ++c) {
+      wrong_logp += logp[c] != pred.decode.logp[size_t(f) * kNumClasses + c];
+    }
+  }
+  expect_eq(wrong, 0, name + " frame_logits fields against the final layer");
+  expect_eq(wrong_logp, 0, name + " decoded log-probabilities from the frame_logits fields");
+  uint32_t past[3] = {1, 1, 1};
+  bool outside = frame_logits(pred, pred.frames, past);
+  expect(!outside && past[0] == 0 && past[1] == 0 && past[2] == 0, name + " frame_logits past the last frame");
+}
+
 void test_builders() {
   const BuildCfg configs[3] = {{64, 1u << 20, 16, 512}, {16, 1u << 16, 2, 512}, {16, 1u << 20, 16, 512}};
   const uint64_t model_addr = 0x10000000;
@@ -582,6 +617,8 @@ void test_builders() {
                   name.c_str(), image.header.layers, bytes, n, pred.frames,
                   pred.decode.bases.size(), pred.norm.saturations, seconds, predict_seconds);
       expect(pred.decode.bases.size() > 0 || kind == 9, name + " emits bases");
+      unsigned logit_rails[2];
+      check_frame_logits(pred, name, logit_rails);
 
       // Narrow DWPW chain: a DWPW layer below ArrayDim or off its multiples, and two
       // consecutive DWPW layers with their own depthwise bases and row bytes
@@ -663,6 +700,8 @@ void test_builders() {
                     zero_inside);
         expect(high[0] > 0 && low[0] > 0, name + " stem past both INT8 rails");
         expect(high[1] > 0 && low[1] > 0, name + " logits past both 16-bit rails");
+        expect(logit_rails[0] >= low[1] && logit_rails[1] >= high[1],
+               name + " frame_logits carries the logits clamped at both 16-bit rails");
         expect(zero_clamped > 0 && zero_inside > 0, name + " stem shift 0 clamped and inside");
       }
 
