@@ -672,6 +672,28 @@ another LOAD or VERIFY is accepted or the block is reset. Reads that start betwe
 VERIFY and its result count only if that command is refused. A LOAD or VERIFY whose result is never read ends the
 watch, because it may still be running.
 
+Every top-level test, on both builds, also runs the check of the following table beside the scoreboard, and prints
+the chunks and logits it compared in one ``logit check`` line before its result line.
+
+=====================  ==========================================================================================
+Check                  Rule
+=====================  ==========================================================================================
+Logits                 Every logit written through the logit write port of each lane's beam unit (logit_valid_i,
+                       logit_frame_i, logit_bank_i, logit_data_i, Decoder Lanes Specification, section 4.1)
+                       equals the model's final-layer logit of its chunk, frame and class, sat16 of Interface
+                       Specification, section 8.3 (``dv/tb/cgn_tb_logit_mon.sv``, ``cgn_model_logits``). The
+                       writes into a bank belong to the chunk of the lane's next start that names the bank, whose
+                       record gives the tag and the frame count F, and they are taken at that chunk's dec_done,
+                       which must carry the same record (sections 4.2 and 4.3). A chunk that the trace unit ends
+                       with OK must have all F frames written and none past them, and the scoreboard must hold a
+                       prediction for its tag. Where the dispatched MAD floor differs from the scoreboard's, as
+                       in ``commit_race``, the model is run again with the dispatched floor. No bank may be written
+                       between its chunk's dec_done and its bank_free. A chunk that ends with BUS is skipped.
+                       Every completion event with status OK must belong to a chunk whose logits were compared.
+                       The first differing logit fails the test with the chunk's tag, lane and bank, the frame,
+                       the class, and the expected and observed values.
+=====================  ==========================================================================================
+
 2.3 Test networks
 -----------------
 
@@ -1699,7 +1721,7 @@ Parameter blocks and tiles lie within the weight image        7.3, 7.4   ``weigh
 Sample limit computed by VERIFY                               6.1, 7.3   ``reject``, ``ring_place``              yes
 Program of MaxLayers layers runs                              7.2        ``max_layers``                          added
 At most RawAreas chunks between dispatch and normalization    8.1        ``raw_areas``                           traced
-Data path numbers of sections 8.2 to 8.4                      8          every test (model, NumPy)               yes
+Data path numbers of sections 8.2 to 8.4                      8          every test (model, logits, NumPy)       yes
 Scratchpad arbitration bounds                                 8.5        ``spad``                                unit
 Depthwise engine timing                                       8.6        ``dw``                                  unit
 Lane cycles per frame at most 5W + 8                          9          ``lanes``                               yes

@@ -205,6 +205,48 @@ module tb_top;
       .lane_active_i     (lane_active)
   );
 
+  // Logits on the logit write port of every lane against the model
+  logic                             logit_tap_valid[Cfg.NumLanes];
+  logic                             logit_tap_bank [Cfg.NumLanes];
+  logic [FrameWidth-2:0]            logit_tap_frame[Cfg.NumLanes];
+  logic [NumClasses*LogitWidth-1:0] logit_tap_data [Cfg.NumLanes];
+  logic                             dec_tap_valid  [Cfg.NumLanes];
+  logic                             dec_tap_ready  [Cfg.NumLanes];
+  cgn_lane_start_t                  dec_tap_chunk  [Cfg.NumLanes];
+
+  for (genvar lane = 0; lane < Cfg.NumLanes; lane++) begin : g_logit_tap
+    assign logit_tap_valid[lane] = u_dut.g_lane[lane].u_beam.logit_valid_i;
+    assign logit_tap_bank[lane]  = u_dut.g_lane[lane].u_beam.logit_bank_i;
+    assign logit_tap_frame[lane] = u_dut.g_lane[lane].u_beam.logit_frame_i;
+    assign logit_tap_data[lane]  = u_dut.g_lane[lane].u_beam.logit_data_i;
+    assign dec_tap_valid[lane]   = u_dut.g_lane[lane].u_beam.dec_done_valid_o;
+    assign dec_tap_ready[lane]   = u_dut.g_lane[lane].u_beam.dec_done_ready_i;
+    assign dec_tap_chunk[lane]   = u_dut.g_lane[lane].u_beam.dec_done_chunk_o;
+  end
+
+  cgn_tb_logit_mon #(
+      .Cfg(Cfg)
+  ) u_logit_mon (
+      .clk_i            (tb_if.clk_i),
+      .rst_ni           (u_dut.rst_n),
+      .logit_valid_i    (logit_tap_valid),
+      .logit_bank_i     (logit_tap_bank),
+      .logit_frame_i    (logit_tap_frame),
+      .logit_data_i     (logit_tap_data),
+      .start_valid_i    (u_dut.lane_start_valid),
+      .start_ready_i    (u_dut.lane_start_ready),
+      .start_i          (u_dut.lane_start),
+      .dec_done_valid_i (dec_tap_valid),
+      .dec_done_ready_i (dec_tap_ready),
+      .dec_done_chunk_i (dec_tap_chunk),
+      .bank_free_valid_i(u_dut.bank_free_valid),
+      .bank_free_bank_i (u_dut.bank_free_bank),
+      .done_valid_i     (u_dut.lane_done_valid),
+      .done_i           (u_dut.lane_done),
+      .cpl_valid_i      (u_dut.cpl_event_valid),
+      .cpl_i            (u_dut.cpl_event)
+  );
+
   // Array pass commands and completion writes, for perf
   initial begin
     forever begin
@@ -246,7 +288,9 @@ module tb_top;
     if (dump_dir != "") void'($system({"mkdir -p ", dump_dir}));
 
     env = new(tb_if, Cfg, seed);
+    u_logit_mon.attach(env.sb);
     env.run(test_name);
+    u_logit_mon.report();
     if (env.dram.aborts_seen > 0) begin
       tb_info($sformatf("%0d aborted LOAD or VERIFY windows watched, %0d model load reads in them",
                         env.dram.aborts_seen, env.dram.abort_reads));
