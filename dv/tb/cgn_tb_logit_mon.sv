@@ -223,7 +223,7 @@ module cgn_tb_logit_mon
                         compared + differ, problems));
     end else if (problems != "") begin
       chunks_failed++;
-      tb_fail($sformatf("logit check: %s%s", where(lane, s), problems.substr(1, problems.len() - 1)));
+      tb_fail($sformatf("logit check: %s:%s", where(lane, s), problems.substr(1, problems.len() - 1)));
     end else begin
       tb_pass();
     end
