@@ -264,9 +264,6 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   points and listed them as missed. It now reads the classes' own arrays only.
 - These cover points read internal names of cgn_vpu and cgn_vpu_lane (`shifted`, `k3`, `tag_q`), so a rename breaks
   the coverage build, and the saturation of the residual add has no cover point of its own.
-- At the top level the RTL's logits reach the checks only through the decoded bases. A logit rail one count low at
-  +32,767, injected into the dumped logits of `requant_rails` in Python, changed the bases of 1 of 10 chunks, so such
-  a fault would mostly pass the top-level tests. The `vpu` unit test compares every logit with its reference.
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
