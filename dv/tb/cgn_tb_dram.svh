@@ -23,6 +23,9 @@ class cgn_tb_dram;
   int unsigned stall_permille = 0;
   int unsigned stall_max      = 0;
 
+  // Model load beats (ID 4) at least this many cycles apart, also set by +load_beat_gap=<cycles>
+  int unsigned load_beat_gap  = 0;
+
   localparam int unsigned MaxReads = 16;
   localparam int unsigned MaxWrites = 8;
   localparam int unsigned NumIds = 16;
@@ -199,9 +202,15 @@ class cgn_tb_dram;
   int unsigned            abort_reads;
   int unsigned            abort_grace;
 
+  // R handshakes of model load beats, logged while log_load_beats is set
+  bit                     log_load_beats;
+  longint unsigned        load_beats       [$];
+  longint unsigned        load_beat_last;
+
   function new();
     reset_state();
     reset_lite_watch();
+    void'($value$plusargs("load_beat_gap=%d", load_beat_gap));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -487,11 +496,15 @@ class cgn_tb_dram;
     endcase
   endfunction
 
+  function bit load_beat_due(int id, longint unsigned now);
+    return id != int'(AxiIdLoad) || load_beat_gap == 0 || now >= load_beat_last + 64'(load_beat_gap);
+  endfunction
+
   function int pick_read(longint unsigned now);
     int              candidates[$];
     longint unsigned orders    [$];
     for (int id = 0; id < NumIds; id++) begin
-      if (rd_q[id].size() > 0 && rd_q[id][0].ready_at <= now && now >= r_hold_until[id]) begin
+      if (rd_q[id].size() > 0 && rd_q[id][0].ready_at <= now && now >= r_hold_until[id] && load_beat_due(id, now)) begin
         candidates.push_back(id);
         orders.push_back(rd_q[id][0].order);
       end
@@ -661,6 +674,10 @@ class cgn_tb_dram;
 
     if (rsp.r_valid && req.r_ready) begin
       read_beats++;
+      if (r_id == int'(AxiIdLoad)) begin
+        load_beat_last = now;
+        if (log_load_beats) load_beats.push_back(now);
+      end
       if (rsp.r.last) begin
         if (log_enable) begin
           rd_log.push_back('{now, axi_id_t'(r_id), rd_q[r_id][0].addr, rd_q[r_id][0].len, 1'b0, 0});
@@ -697,7 +714,7 @@ class cgn_tb_dram;
     // Next read beat
     if (!rsp.r_valid && stall_left[StallR] == 0 && draw_valid()) begin
       if (r_id < 0) r_id = pick_read(now + 1);
-      if (r_id >= 0 && rd_q[r_id][0].ready_at <= now + 1) drive_r(r_id);
+      if (r_id >= 0 && rd_q[r_id][0].ready_at <= now + 1 && load_beat_due(r_id, now + 1)) drive_r(r_id);
     end
 
     // Next write response

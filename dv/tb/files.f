@@ -7,4 +7,5 @@ dv/tb/cgn_tb_dump_mon.sv
 dv/tb/cgn_tb_lane_mon.sv
 dv/tb/cgn_tb_slot_mon.sv
 dv/tb/cgn_tb_idle_mon.sv
+dv/tb/cgn_tb_slot_event_mon.sv
 dv/tb/tb_top.sv

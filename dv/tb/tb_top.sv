@@ -205,6 +205,19 @@ module tb_top;
       .lane_active_i     (lane_active)
   );
 
+  cgn_tb_slot_event_mon #(
+      .Cfg(Cfg)
+  ) u_slot_event_mon (
+      .clk_i    (tb_if.clk_i),
+      .rst_ni   (tb_if.rst_ni),
+      .cycle_i  (tb_if.cycle),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .reg_req_i(reg_req),
+      .reg_rsp_i(reg_rsp),
+      .irq_i    (irq)
+  );
+
   // Array pass commands and completion writes, for perf
   initial begin
     forever begin
@@ -252,6 +265,7 @@ module tb_top;
                         env.dram.aborts_seen, env.dram.abort_reads));
     end
 
+    u_slot_event_mon.report();
     $display("%0d passed, %0d failed", num_passed, num_failed);
     if (num_failed > 0) $fatal(1, "test %s failed", test_name);
     $finish;
