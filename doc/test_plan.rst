@@ -209,6 +209,8 @@ Test                    Build            Scope
                                          on the rail network (kind 13), shifts of 0 that clamp and that do not
 ``cpl_clear``           small            A completion's B handshake placed from 4 cycles before to 1 cycle after
                                          a W1C of COMPLETION, and an SLVERR response against a W1C of FATAL
+``slot_cycles``         small            The event cycle of SLOT_DONE, SLOT_REFUSED and SLOT_EMPTY for each of
+                                         their causes, with model load beats spaced by the DRAM model
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -646,6 +648,23 @@ Test                  Stimulus and expected result
                       FATAL follows the same rule, COMPLETION, CQ_TAIL and CPL_OK must stay as they were, and
                       STATUS.HALTED and CQ_ERR_INDEX must be shown. After ENABLE goes from 0 to 1 the retried
                       entry must advance CQ_TAIL and set COMPLETION.
+``slot_cycles``       The DRAM model spaces the model load beats (ID 4) by 2 to 5 cycles at fixed latencies of
+                      40 to 60 cycles, and slot 1 is loaded and erased again at least four times and until the
+                      last beat has come both an even and an odd number of cycles after the LOAD's SLOT_CMD
+                      write. Each event is measured with only its own flag enabled, as the cycle before irq_o
+                      rises. SLOT_DONE must come in R + 16 for a spaced LOAD with R - C even and in R + 17 with
+                      R - C odd, between R + 16 and R + 57 for a LOAD with back-to-back beats, in R + 16 for a
+                      VERIFY with back-to-back and with spaced beats, and in C + 13 for a VERIFY that ends
+                      PROGRAM because weight_bytes is off the 32-byte grid. For these a read of EVENTS is taken
+                      in E - 1 or in E and must show the flag only in E. A LOAD and a VERIFY slowed to 1,500
+                      cycles are aborted by ERASE before any beat returns, and their SLOT_DONE must come in the
+                      cycle that their last beat gives. SLOT_REFUSED must come in C + 2 for REFUSED, for BUSY
+                      before and after that ERASE and for slots 4 and 200, and in C + 1 for codes 0 and 6 and
+                      a LOAD one beat past 2^40. SLOT_EMPTY must come in C + 2 for an ERASE of an EMPTY, a
+                      loaded and a loading slot and for a RETIRE without references, and in N + 4 for a RETIRE
+                      whose last reference goes with a held completion write, with no flag while it is held.
+                      Four reads of EVENTS queued behind each of these SLOT_CMD writes must show the flag from
+                      E on. An accepted ACTIVATE must raise no flag.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -676,6 +695,21 @@ an ERASE done on the slot whose LOAD or VERIFY was accepted last, no model load 
 another LOAD or VERIFY is accepted or the block is reset. Reads that start between the write of a later LOAD or
 VERIFY and its result count only if that command is refused. A LOAD or VERIFY whose result is never read ends the
 watch, because it may still be running.
+
+A passive monitor at the ports checks the event cycle of every SLOT_DONE, SLOT_REFUSED and SLOT_EMPTY in every test
+against section 4.4 of the Interface Specification, afresh after each reset. It takes each command from its SLOT_CMD
+write and its result from the first read of SLOT_CMD_RESULT that shows it, the beats of a LOAD or VERIFY from the R
+handshakes with ID 4 up to the next LOAD or VERIFY accepted, and the completions that can release a slot's last
+reference from the write channel. For a LOAD it works out the cycle in which each beat can be taken under the pacing
+rule, so a LOAD whose beats are two or more cycles apart has a single expected cycle and any other LOAD a range up to
+R + 57. Every read of EVENTS, every cycle of irq_o outside the three cycles from an EVENT_EN write (a high cycle
+only while no completion flag is enabled) and every read of SLOT_STATUS, whose load result and EMPTY state are shown
+from E - 1, narrows the cycles that each event can have taken. A test fails when an event is left with no cycle that its table row allows,
+or a read or irq_o shows a flag that no event explains. A command whose result is never read may have been refused
+or accepted. Each test prints the events raised, those shown raised by an observation and those pinned to one cycle,
+and a test that writes SLOT_CMD but checks no event fails. Only ``slot_cycles`` enables irq_o for single slot flags,
+so elsewhere most events are bounded by status polls some tens of cycles apart, which cannot tell a shift of one
+cycle. ``+load_beat_gap=<cycles>`` spaces the model load beats of any test.
 
 2.3 Test networks
 -----------------
