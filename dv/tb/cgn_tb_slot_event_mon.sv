@@ -209,10 +209,6 @@ module cgn_tb_slot_event_mon
     return span_and(set, lo, hi).size() > 0;
   endfunction
 
-  function automatic bit span_inside(span_q_t set, longint unsigned lo, longint unsigned hi);
-    return set.size() > 0 && span_cut(set, lo, hi).size() == 0;
-  endfunction
-
   function automatic longint unsigned span_min(span_q_t set);
     longint unsigned value = Never;
     foreach (set[i]) if (set[i].lo < value) value = set[i].lo;
