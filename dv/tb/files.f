@@ -9,4 +9,5 @@ dv/tb/cgn_tb_slot_mon.sv
 dv/tb/cgn_tb_idle_mon.sv
 dv/tb/cgn_tb_cpl_mon.sv
 dv/tb/cgn_tb_logit_mon.sv
+dv/tb/cgn_tb_slot_event_mon.sv
 dv/tb/tb_top.sv
