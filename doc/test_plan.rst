@@ -204,6 +204,8 @@ Test                    Build            Scope
                                          on the rail network (kind 13), shifts of 0 that clamp and that do not
 ``cpl_clear``           small            A completion's B handshake placed from 4 cycles before to 1 cycle after
                                          a W1C of COMPLETION, and an SLVERR response against a W1C of FATAL
+``int8_hold``           small            INT8 input written while a later chunk's held sample data, released,
+                                         fills the normalizer's scratchpad port beside the MaxLayers program
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -641,6 +643,23 @@ Test                  Stimulus and expected result
                       FATAL follows the same rule, COMPLETION, CQ_TAIL and CPL_OK must stay as they were, and
                       STATUS.HALTED and CQ_ERR_INDEX must be shown. After ENABLE goes from 0 to 1 the retried
                       entry must advance CQ_TAIL and set COMPLETION.
+``int8_hold``         Each trial posts three chunks on the MaxLayers program (kind 10), at the fixed DRAM
+                      latency of 16 cycles: a first chunk of the slot's limit, whose layers take longer than the
+                      normalization of the next chunk, a second chunk of 5,120 or 3,000 samples, and a third of
+                      the slot's limit. The third chunk takes the first one's raw area once the first is
+                      normalized, so its first sample read marks the start of the second chunk's normalization.
+                      A first trial of each length holds nothing and posts a fourth chunk, which takes the
+                      second one's raw area once the second is normalized and so times that normalization. In
+                      the later trials the DRAM model holds the third chunk's sample data from its first read
+                      and releases it 25, 40, 55 or 70 % of the second chunk's length in cycles before that
+                      normalization ends, in the last part, where the INT8 input is written after the median,
+                      the MAD and the scale (Interface Specification, section 8.4), while the first chunk's
+                      layers keep the scratchpad streams busy. The released beats come back to back, two
+                      scratchpad words each, and together with the bank conflicts of those layers fill the
+                      normalizer's two-entry port queue while INT8 words of the second chunk are offered to it.
+                      Every chunk must complete OK and match the model, no held burst may return before its
+                      release, and the first held burst of every trial must return before the end of the timed
+                      normalization. ``cp_top_sig_handoff_stalled`` is hit here.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -967,11 +986,14 @@ bound to ``cgn_top`` and can be hit only by the top-level tests. The one excepti
 hand-off checker ``cgn_sig_handoff_check``. The checker holds the assertion ``a_sig_handoff_written`` and is
 instantiated by ``cgn_top`` and by the ``sig`` unit testbench. The cover point stays in ``cgn_top``, because the
 report adds up points by name over every run and a point inside the checker would be counted as hit by the unit run.
-A point is hit when its count in the merged data is above zero. No top-level test reaches
-``cp_top_sig_handoff_stalled``, because the normalizer's port queue holds two requests and its INT8 writes are
-sparse between its reads, so ``b2b_stage`` saw no held-off INT8 write in 72 hand-offs. The ``sig`` unit testbench
-checks the same hand-off rule with the scratchpad model holding its port off, and fails when no hand-off follows a
-held-off INT8 write.
+A point is hit when its count in the merged data is above zero. The normalizer's port queue holds two requests and
+its INT8 writes are sparse between its reads, so ``b2b_stage`` saw no held-off INT8 write in 72 hand-offs. Nor
+did a later chunk's sample fill released into the INT8 writes of a chunk on the narrow DWPW chain (kind 7), whose
+layers have ended by the time the next chunk's INT8 input is written, so the banks are free. ``int8_hold`` reaches
+``cp_top_sig_handoff_stalled`` by releasing such a fill while the layers of the MaxLayers program keep the banks
+busy. On seed 1 the point counted 7 of the 33 hand-offs, one in each trial with a release but the first (25 % of
+5,120 before the end). The ``sig`` unit testbench checks the same hand-off rule with the scratchpad model holding
+its port off, and fails when no hand-off follows a held-off INT8 write.
 
 The saturating arms of ``sat8`` and ``sat16`` and the zero-shift arm of ``round_const`` in cgn_vpu_lane return from
 inside a function, and Verilator 5.052 folds their line counters away in every lane, so these lines fall under the
@@ -1333,7 +1355,7 @@ Pointwise layer on the array                         ``seq``, ``perf``          
 Pointwise pass waits for depthwise output            ``seq``                      ``cp_seq_dw_wait``
 Final layer waits for a free lane                    ``seq``                      ``cp_seq_lane_wait``
 Pass between the first and the last of a sum         ``seq``                      ``cp_seq_pass_middle``
-INT8 input handed over once all of it is accepted    ``sig``, ``b2b_stage``       ``cp_top_sig_handoff_stalled``
+INT8 input handed over once all of it is accepted    ``sig``, ``int8_hold``       ``cp_top_sig_handoff_stalled``
 At most RawAreas chunks between dispatch and         ``raw_areas``                none
 normalization
 ===================================================  ===========================  ===================================
@@ -1976,6 +1998,11 @@ Test                Result  Finding
 ``cpl_clear``       pass    703 checks, 28 trials, each at its wanted distance. With the event in the cycle of
                             the W1C the flag stayed set. A flag set before the trial held irq_o high up to C,
                             and a later event raised it again in the cycle after its event cycle.
+``int8_hold``       pass    137 checks on seeds 1 to 3, 33 chunks OK. A 5,120-sample chunk is normalized in
+                            26,052 cycles and a 3,000-sample chunk in 15,320, and the first burst of every held
+                            fill returned between its release and that end. On seed 1 ``cp_top_sig_handoff_stalled`` counted 7
+                            hand-offs in the coverage build, one in each trial with a release but the one 1,280
+                            cycles before the end of a 5,120-sample normalization.
 ==================  ======  ====================================================================================
 
 The NumPy checks of section 2.4 were run on the seed-1 dumps of the five new tests alone, with ``check_conv.py`` and

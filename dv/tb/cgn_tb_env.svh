@@ -327,6 +327,7 @@ class cgn_tb_env;
       "halt_desc":   test_halt_desc();
       "requant_rails": test_requant_rails();
       "cpl_clear":   test_cpl_clear();
+      "int8_hold":   test_int8_hold();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -351,5 +352,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_hold.svh"
   `include "cgn_tb_tests_rails.svh"
   `include "cgn_tb_tests_events.svh"
+  `include "cgn_tb_tests_int8hold.svh"
 
 endclass
