@@ -998,9 +998,9 @@ its port off, and fails when no hand-off follows a held-off INT8 write.
 The saturating arms of ``sat8`` and ``sat16`` and the zero-shift arm of ``round_const`` in cgn_vpu_lane return from
 inside a function, and Verilator 5.052 folds their line counters away in every lane, so these lines fall under the
 uncounted exclusion and line coverage cannot show whether a test reaches them. The cover points of the following
-table stand in for them. Each reads the value entering saturation and the shift of every lane at the lane's shift
-stage, and counts a lane only while a vector of a live channel is at that stage (a non-tail slot and a channel below
-cout in cgn_vpu, a lane below the step's lane count in cgn_vpu_dw).
+table stand in for them. Each, other than the two residual points, reads the value entering saturation and the
+shift of every lane at the lane's shift stage, and counts a lane only while a vector of a live channel is at that
+stage (a non-tail slot and a channel below cout in cgn_vpu, a lane below the step's lane count in cgn_vpu_dw).
 
 ========================  ==========================================================  ===========================
 Cover point               Case                                                        Bound to
@@ -1010,6 +1010,8 @@ Cover point               Case                                                  
 ``cp_vpu_sat16_high``     Final-layer logit above 32,767 before saturation            cgn_vpu, pointwise lanes
 ``cp_vpu_sat16_low``      Final-layer logit below -32,768 before saturation           cgn_vpu, pointwise lanes
 ``cp_vpu_shift_zero``     Shift of zero                                               cgn_vpu, pointwise lanes
+``cp_vpu_res_sat_high``   Residual sum above 127 before saturation                    cgn_vpu, pointwise lanes
+``cp_vpu_res_sat_low``    Residual sum below -128 before saturation                   cgn_vpu, pointwise lanes
 ``cp_vpu_dw_sat8_high``   Depthwise result above 127 before saturation                cgn_vpu_dw
 ``cp_vpu_dw_sat8_low``    Depthwise result below -128 before saturation               cgn_vpu_dw
 ``cp_vpu_dw_shift_zero``  Depthwise shift of zero                                     cgn_vpu_dw
@@ -1025,6 +1027,15 @@ passes a single input through, so that zero-shift results fall inside the rails 
 each case with the reference requantizer, flag it from the reference result as high, low, zero shift in range or
 zero shift saturated, and count the flags of every output that matched. The run fails unless every flag was planned
 at least once and the matched count equals the planned count.
+
+The residual add of Interface Specification section 8.3 gives sat8(y + r), and ``cp_vpu_res_sat_high`` and
+``cp_vpu_res_sat_low`` cover its two saturating cases. They read every lane at its residual stage, two stages after
+the shift stage, and count a lane while its residual input is set and a vector of a live channel of a layer other
+than the final one is there. The bind file rebuilds the activated value y from the value entering saturation and
+the lane's ReLU input at the shift stage and from the lane's table word one stage later, and takes r from the lane's
+residual byte input. The sum so rebuilt, saturated, matched every output of lane 1 of both ``vpu`` instances on seed
+1 (11,773 and 3,906 outputs) when the points were added. The ``vpu`` testbench reaches both cases in its random
+layers with residual, whose records, sums and residual bytes are drawn at random.
 
 4 Features
 ==========
@@ -1394,6 +1405,8 @@ INT8 result saturated at -128                        ``vpu``                    
 Logit saturated at 32,767                            ``vpu``                      ``cp_vpu_sat16_high``
 Logit saturated at -32,768                           ``vpu``                      ``cp_vpu_sat16_low``
 Requantization with a shift of zero                  ``vpu``                      ``cp_vpu_shift_zero``
+Residual sum saturated at 127                        ``vpu``                      ``cp_vpu_res_sat_high``
+Residual sum saturated at -128                       ``vpu``                      ``cp_vpu_res_sat_low``
 Depthwise result saturated at 127                    ``dw``                       ``cp_vpu_dw_sat8_high``
 Depthwise result saturated at -128                   ``dw``                       ``cp_vpu_dw_sat8_low``
 Depthwise requantization with a shift of zero        ``dw``                       ``cp_vpu_dw_shift_zero``

@@ -52,6 +52,62 @@ module cgn_cov_vpu
   end
 
   // ---------------------------------------------------------------------------
+  // Residual add arms
+  // ---------------------------------------------------------------------------
+  // The residual stage, two stages after the shift stage, gives sat8(y + r)
+  // of the activated value y and the residual byte r (Interface Specification,
+  // section 8.3). y is rebuilt here from the value entering saturation and the
+  // lane's ReLU input at the shift stage and its table word one stage later,
+  // and the live lanes of a non-final vector follow it to the residual stage.
+  // A lane counts while its residual input is set there.
+  logic [Dim-1:0] rs_live;
+  logic [Dim-1:0] rs_live_q;
+  logic [Dim-1:0] rs_live_qq;
+  logic [Dim-1:0] rs_high8;
+  logic [Dim-1:0] rs_low8;
+
+  assign rs_live = (rq_valid && !rq_final) ? rq_live : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_live_q  <= '0;
+      rs_live_qq <= '0;
+    end else begin
+      rs_live_q  <= rs_live;
+      rs_live_qq <= rs_live_q;
+    end
+  end
+
+  for (genvar lane = 0; lane < Dim; lane++) begin : g_res
+    logic signed [7:0] sat_value;
+    logic signed [7:0] act_value;
+    logic signed [7:0] act_q;
+    logic        [2:0] entry_q;
+    logic signed [7:0] table_value;
+    logic signed [7:0] res_operand_q;
+    logic signed [7:0] res_byte;
+
+    assign sat_value = rq_high8[lane] ? 8'sd127 : rq_low8[lane] ? 8'sh80 :
+                       8'(cgn_vpu.g_lane[lane].u_lane.shifted);
+    assign act_value = (cgn_vpu.g_lane[lane].u_lane.relu_i && sat_value < 0) ? 8'sd0 : sat_value;
+
+    // The table word is read at the saturated value, and its byte is picked one cycle later
+    assign table_value = cgn_vpu.g_lane[lane].u_lane.table_word_i[8*entry_q+:8];
+    assign res_byte    = cgn_vpu.g_lane[lane].u_lane.res_i;
+
+    always_ff @(posedge clk_i) begin
+      act_q         <= act_value;
+      entry_q       <= sat_value[2:0];
+      res_operand_q <= cgn_vpu.g_lane[lane].u_lane.table_en_i ? table_value : act_q;
+    end
+
+    assign rs_high8[lane] = cgn_vpu.g_lane[lane].u_lane.residual_i &&
+                            (int'(res_operand_q) + int'(res_byte) > 127);
+    assign rs_low8[lane]  = cgn_vpu.g_lane[lane].u_lane.residual_i &&
+                            (int'(res_operand_q) + int'(res_byte) < -128);
+  end
+
+  // ---------------------------------------------------------------------------
   // Cover points
   // ---------------------------------------------------------------------------
   cp_vpu_act_none :
@@ -91,6 +147,10 @@ module cgn_cov_vpu
       rq_valid && rq_final && |(rq_live & rq_low16));
   cp_vpu_shift_zero :
   cover property (@(posedge clk_i) disable iff (!rst_ni) rq_valid && |(rq_live & rq_zero_shift));
+  cp_vpu_res_sat_high :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(rs_live_qq & rs_high8));
+  cp_vpu_res_sat_low :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(rs_live_qq & rs_low8));
 
 endmodule
 
