@@ -328,6 +328,7 @@ class cgn_tb_env;
       "requant_rails": test_requant_rails();
       "cpl_clear":   test_cpl_clear();
       "slot_cycles": test_slot_cycles();
+      "int8_hold":   test_int8_hold();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -353,5 +354,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_rails.svh"
   `include "cgn_tb_tests_events.svh"
   `include "cgn_tb_tests_slot_cycles.svh"
+  `include "cgn_tb_tests_int8hold.svh"
 
 endclass
