@@ -246,8 +246,6 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 - `perf` and `slot_swap` do not count towards `make coverage`, because the default build is not instrumented for it.
 - At the place-and-route configuration the sequencer testbench does not check that the next depthwise starts within
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
-- No top-level test holds off an INT8 write of cgn_sig (0 of 72 hand-offs in `b2b_stage`), so
-  `cp_top_sig_handoff_stalled` is listed in `dv/cov/known_missed.txt`. The `sig` unit test checks that case.
 - The float64 decoder check misses its gate, 774 of 806 (96.0 %) against 98 % (`make numpy` on c74830c), and
   `numpy_beam` stays in `KNOWN_FAIL`. Of the 32 misses, twelve have negative margins (the lane found the likelier
   prefix), six zero and ten below 1.5e-8 nats. `dv/py/beam_trace.py --classify` finds the lane's bases equal to the
@@ -262,8 +260,9 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   `cp_vpu_sat8_low`, `cp_vpu_sat16_high`, `cp_vpu_sat16_low`, `cp_vpu_shift_zero` and the three `cp_vpu_dw_` points
   stand for them. From c77d8c3 to 2c1f793 the report took their copies on the symbol table's shared array for counted
   points and listed them as missed. It now reads the classes' own arrays only.
-- These cover points read internal names of cgn_vpu and cgn_vpu_lane (`shifted`, `k3`, `tag_q`), so a rename breaks
-  the coverage build, and the saturation of the residual add has no cover point of its own.
+- These cover points read internal names of cgn_vpu and cgn_vpu_lane (`shifted`, `k3`, `tag_q`, and for the
+  residual add `relu_i`, `table_en_i`, `table_word_i`, `residual_i` and `res_i`), so a rename breaks the coverage
+  build.
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
