@@ -1545,6 +1545,10 @@ Proof                                            Property
 ``formal/cmd/dispatch.sby``                      Every dispatch carries the descriptor at SQ_HEAD with the status
                                                  of the dispatch checks, and its completion entry carries that
                                                  descriptor's tag and slot
+``formal/seq/tiles.sby``                         Every weight tile request of cgn_seq within the tiles of its layer
+                                                 and every parameter block request the block of its layer, both
+                                                 within the weight image, for an image and records that pass the
+                                                 VERIFY rules of section 7.3 of the Interface Specification
 ``formal/mutants/m25.sby``                       cgn_mtab and mutant M25 equivalent at the default configuration
 ===============================================  ==================================================================
 
@@ -1564,6 +1568,19 @@ reaches its index, with its own contents. Because the index and the value are ar
 descriptor. The proof is built with a reorder buffer of four entries and rings of at most eight entries, and it
 includes every assertion of the ring proof. At these sizes both buffers wrap, a burst can end at the ring end, at
 SQ_TAIL or for lack of room, and an index can be posted again while its first dispatch waits for completion.
+
+The weight fetch proof drives cgn_seq with chunks whose image (weight_addr, weight_bytes) passes the header rules of
+VERIFY and with a program that answers each record request with a record that passes the rules of one record:
+every field in its range, the pointwise part of DWPW, param_off and tile_off multiples of 32, and the parameter
+block and the G_out x G_row x A x A tile bytes of section 7.4 within weight_bytes. The rules that tie records to
+each other, the residual rule and the region rules do not reach the weight addresses and are left out, so the
+proof admits more programs than VERIFY does. Ghost state follows each image and record through the layer setup,
+its divider, the loop nest, the tile queue and the parameter loader, and the proof shows that each request on the
+weight and parameter ports ends at or below the end of its layer's tiles or block and of the image. It is closed
+by induction at depth 1 in three steps (the layer setup and the parameter loader, then the loop nest, then the
+tile queue and the requests), each assuming only what the steps before it proved, at ArrayDim 16 and 64. Two
+cover tasks, with every input fixed, reach from reset the last tile of a layer of two output, tap and channel
+groups each ending the image at 2^40, and a parameter block ending it there.
 
 5 Specification Audit
 =====================

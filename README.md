@@ -134,6 +134,7 @@ are given in the following table.
 | `formal/dma/bursts.sby` | Every write burst has AWLEN+1 data beats with WLAST on the last only, also when data leads its address | k-induction at depth 1 on the write engine, covers at depth 20 |
 | `formal/cmd/rings.sby` | Ring indices in range for every size from 2 to 32,768, never full and empty at once, fetches contiguous and never past the tail, completions written only with room in the ring, the descriptor buffer full only behind a valid head register | k-induction at depth 1 with a 4-entry reorder buffer, covers at depth 16, the full buffer reached at step 9 |
 | `formal/cmd/dispatch.sby` | Every dispatch of cgn_cmd carries the descriptor at SQ_HEAD by its contents (tag, slot, samples, addresses, flags, status), and its reorder-buffer and completion entries keep them, also across a base move | k-induction at depth 1 following one freely chosen index and value, rings of 2 to 8 entries with a 4-entry reorder buffer, covers at depth 16 |
+| `formal/seq/tiles.sby` | Every weight tile request of cgn_seq lies within the tiles of its layer and every parameter block request is the block of its layer, both within the weight image, for an image and records that pass the VERIFY rules of section 7.3 | k-induction at depth 1 in three steps at ArrayDim 16 and 64, covers reach a tile and a parameter block ending the image at 2^40 (steps 132 and 124) |
 | `formal/mutants/m25.sby` | cgn_mtab and its mutant M25 give the same outputs and next state | Miter at depth 1 under an invariant proved by k-induction at depth 2 |
 
 ### 4.3 Synthesis
@@ -274,9 +275,11 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.
-- No analysis shows that the weight tile fetches of a verified program stay within its weight image beyond the bounds
-  that VERIFY checks (Interface Specification, section 7.3). The simulation assertion `a_wgt_top` of cgn_dma flags a
-  tile request that ends above 2^40, and `make unit-run-dma_bounds` shows that it fires.
+- `formal/seq/tiles.sby` proves that the weight tile and parameter block requests of cgn_seq stay within the weight
+  image for every image and record that pass the VERIFY rules of section 7.3 of the Interface Specification, as the
+  specification states them. It does not show that cgn_mtab_check implements those rules, which the `mtab` unit test
+  and the `weight_bounds` and `verify_rules` tests check by simulation. The simulation assertion `a_wgt_top` of cgn_dma still flags a tile request
+  that ends above 2^40, and `make unit-run-dma_bounds` shows that it fires.
 - A full `.ci/run` of ffd9421 took 18.3 minutes and 131.0 CPU minutes on this machine, against 36.0 minutes and
   250.7 CPU minutes on 42a81f6. Most of the difference came from the vpu and mtab testbench builds, in which
   Verilator copied stimulus functions with fully unrolled loops into every call site (about 120 MB of C++ per build),
