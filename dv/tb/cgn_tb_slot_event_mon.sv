@@ -273,7 +273,7 @@ module cgn_tb_slot_event_mon
   // ---------------------------------------------------------------------------
   function automatic void write_done(write_rec_t write);
     if (write.offset == 12'(RegSlotCmd)) begin
-      cmds.push_back('{write.cycle, write.data, 64'(model_addr)});
+      cmds.push_back('{write.cycle, write.data, 64'({model_addr[39:5], 5'b0})});
       total_cmds++;
     end else if (write.offset == 12'(RegSlotModelLo)) begin
       model_addr[31:5] = write.data[31:5];
@@ -499,10 +499,12 @@ module cgn_tb_slot_event_mon
         if (cpls[k].cycle + 4 <= c + 2 || cpls[k].cycle >= reload) continue;
         expected.push_back('{cpls[k].cycle + 4, cpls[k].cycle + 4});
       end
-      if (outcome[i] < 0) expected.push_back('{Never, Never});
+      // A reset may come before the last reference of the slot is released.
+      if (outcome[i] < 0 || (by_reset && reload == Never)) expected.push_back('{Never, Never});
       e = add_event(EvSlotEmpty, $sformatf("SLOT_EMPTY of %s of slot %0d written in C = %0d%s", cmd_name(code), slot, c,
                                            (expected.size() > 1) ? ", or N + 4 of a completion of the slot" : ""),
                     c, "C", expected, outcome[i] >= 0);
+      e.open = by_reset && reload == Never;
       if (outcome[i] >= 0) begin
         e.slot        = int'(slot);
         e.status_kind = StatusEmpty;
