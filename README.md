@@ -112,12 +112,12 @@ are given in the following table.
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
 | Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 774 of 806 (96.0 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
 | Margins of the 32 float64 misses in that run | twelve negative and six zero, ten from 3e-16 to 1.4e-8 nats, four of 0.29, 0.30, 0.60 and 0.73 nats | reported | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 13,808 of 13,808 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,327 of 5,331), 99.7 % branches (1,363 of 1,367); 129 of 130 cover points, `cp_top_sig_handoff_stalled` listed in `dv/cov/known_missed.txt` | 90 %, every cover point | `make coverage` |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 18,534 of 18,534 | all | `make test` (`numpy`, `check_conv.py`) |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,332 of 5,336), 99.7 % branches (1,365 of 1,369) on 28c3572 | 90 %, every cover point | `make coverage` |
 | cgn_dma requests of every client ending at 2^40 and one beat past it, and the request counters of cgn_dma at and one past their bounds, one simulation per case | 24 of 24 cases, each run past a bound reporting its own assertion by name | every case | `make unit-run-dma_bounds` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
-| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (ffd9421) | 18.3 min and 131.0 CPU minutes, every check passed, `make test` 100 passed, 0 failed, 1 known failure (`numpy_beam`) | aim of 30 min | `.ci/run` |
-| Peak of the summed resident memory of every process of that run | 8.5 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
+| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (28c3572) | 20.7 min and 145.7 CPU minutes, every check passed, `make test` 102 passed, 0 failed, 1 known failure (`numpy_beam`) | aim of 30 min | `.ci/run` |
+| Peak of the summed resident memory of every process of that run | 8.2 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
 
 ### 4.2 Formal
 
@@ -151,7 +151,7 @@ following table (`syn/README.md`, section 1).
 | cgn_dma, RTL before 993c2dc | 48,778 | 8,755 | 29 | +1,068 | `make synth-cgn_dma` |
 | cgn_spad | 224,237 | 11,322 | 128 | +1,287 | `make synth-cgn_spad` |
 | cgn_seq | 30,821 | 4,322 | 0 | +732 | `make synth-cgn_seq` |
-| cgn_mxu_row | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | 42a81f6 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_row | 43,578 | 4,552 | 0 | +787 | `make synth-cgn_mxu_row` |
 | cgn_mxu without rows | 113,962 | 68,582 | 256 | +826 | `make synth-cgn_mxu` |
 | cgn_vpu_lane | 4,969 | 241 | 0 | +751 | `make synth-cgn_vpu_lane` |
 | cgn_vpu_dw_lane | 7,758 | 375 | 0 | +502 | `make synth-cgn_vpu_dw_lane` |
@@ -171,11 +171,10 @@ Every row routes the synthesized RTL of the present commit. Between the commit o
 units changed only in assertions, in comments, in the simulation-only hand-off checker of cgn_sig, in the way
 cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values, and in cgn_trace by one
 expression of the logit bank release, rewritten with the same terms (`(A && S) || (B && S) || (C && S) || D` as
-`((A || B || C) && S) || D`), which was not laid out again. The routes of cgn_cmd, cgn_seq and
-cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The detailed routes of cgn_trace, the rest
-of cgn_spad and the rest of cgn_dma peaked at 22.1, 20.1 and 22.5 GB, so each must run alone on a machine of 24 GB.
-The rest of cgn_dma took 67 minutes on seven threads after its blocks, and the blocks of cgn_mxu were routed again
-with the pins of the array stack (`syn/README.md`, section 2).
+`((A || B || C) && S) || D`), which was not laid out again. The routes of cgn_cmd, cgn_seq and cgn_sig took 32, 38
+and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The detailed routes of cgn_trace, the rest of cgn_spad and the
+rest of cgn_dma peaked at 22.1, 20.1 and 22.5 GB, so each must run alone on a machine of 24 GB. cgn_beam_search took
+106 minutes on five threads with a peak of 13.7 GB (`syn/README.md`, section 4).
 
 | Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
 |------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
@@ -186,53 +185,55 @@ with the pins of the array stack (`syn/README.md`, section 2).
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | 7bf8840 | `make pnr UNIT=cgn_trace NUM_CORES=4` |
 | cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
-| cgn_mxu_row | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | 42a81f6 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
-| cgn_mxu_acc | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | 42a81f6 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
+| cgn_mxu_row (block) | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | 5b252d9 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_acc (block) | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | 5b252d9 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=2` |
 | cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | 42a81f6 | `make pnr-block-cgn_dma_tile UNIT=cgn_dma NUM_CORES=4` |
 | cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | 42a81f6 | `make pnr-block-cgn_dma_wr UNIT=cgn_dma NUM_CORES=2` |
 | cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +619 | +77 | +786 | +17 | 0 | 42a81f6 | `make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1 NUM_CORES=7` |
-| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | 42a81f6 | `make pnr UNIT=cgn_beam_queue NUM_CORES=7` |
+| cgn_beam_search (block) | 42,629 | 5,342.9 | 0 | +182 | +49 | +770 | +19 | 0 | 5b252d9 | `make pnr UNIT=cgn_beam_search NUM_CORES=5` |
+| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | 5b252d9 | `make pnr UNIT=cgn_beam_queue NUM_CORES=5` |
 | cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
 | cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
-| cgn_vpu_lane | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | 8750d4e | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
-| cgn_vpu_dw_lane | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | 13c2600 | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
+| cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | 5b252d9 | `make pnr UNIT=cgn_vpu_lane NUM_CORES=1` |
+| cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | 5b252d9 | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
 
 ### 4.5 Gate level
 
 The gate-level runs of the following table used the netlist of cgn_top_pnr from the flow's own synthesis
-(`syn/README.md`, section 5), on the RTL of 5202d0f. The synthesized RTL has not changed since.
+(`syn/README.md`, section 5), on the RTL of 86cbd2a, whose synthesized RTL is that of the present commit. They ran
+beside the detailed routes with NUM_CORES=1 and JOBS=1.
 
 | Run | Result | Target | RTL | Make target |
 |-----|--------|--------|-----|-------------|
-| Flow synthesis of cgn_top_pnr, one module per unit and repeated block | 1,112,518 cells in 84 modules | none | 5202d0f | `make gate-netlist` |
-| `smoke` on that netlist in Verilator | 35 passed, 0 failed | passes | 5202d0f | `make gate-smoke` |
-| Reset of that netlist from X in Icarus Verilog, control outputs checked in reset and 64 cycles after | 845 checks, 0 unknown | 0 unknown | 5202d0f | `make gate-xcheck` |
+| Flow synthesis of cgn_top_pnr, one module per unit and repeated block | 1,112,518 cells in 84 modules, 14 minutes, 3.06 GB | none | 86cbd2a | `make gate-netlist` |
+| `smoke` on that netlist in Verilator | 35 passed, 0 failed, 22 minutes, 3.53 GB | passes | 86cbd2a | `make gate-smoke` |
+| Reset of that netlist from X in Icarus Verilog, control outputs checked in reset and 64 cycles after | 845 checks, 0 unknown, 6 minutes, 5.18 GB | 0 unknown | 86cbd2a | `make gate-xcheck` |
 
 ## 5 Known issues
 
 - Layout is incomplete, so release 1.0 is not declared. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace pass
-  whole and cgn_sig, cgn_spad and cgn_dma pass in parts, but the rests of cgn_mxu, cgn_beam and cgn_vpu and the
-  block cgn_beam_search have not been routed, and cgn_top has not been laid out as a whole. The rest of cgn_mxu
-  reaches placement with its rows stacked in one column, cgn_beam_search reaches global routing with no overflow,
-  the rest of cgn_beam reaches placement with its power grid connected, and the rest of cgn_vpu reaches placement on
-  older RTL (`syn/README.md`, sections 4 and 6).
-- cgn_beam_queue passes `make pnr UNIT=cgn_beam_queue NUM_CORES=7` with only +2 ps of WC setup slack. Its
-  detailed route needs 12.0 GB, and earlier runs of it were ended beside other routes by the out-of-memory killer or
-  stopped before they ended. The detailed routes of cgn_trace, cgn_spad and cgn_dma each need the machine alone.
-- On the stacked floorplan the rest of cgn_mxu misses WC setup by 268.6 ps at placement, on the credit return from
-  `sum_ready_i` at the bottom of the row column to `reserved_q` at its top, about 800 um of wire
-  (`make pnr UNIT=cgn_mxu PNR_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=2`). Its clock tree and routes have not been run
-  on this floorplan. On the earlier floorplan its clock tree needed 9,474 hold buffers, about 6,000 of them even at
-  zero skew, because a stage of the array's skew chains launches about 49 ps after its clock at BC against 11 ps of
-  hold time, 25 ps of uncertainty and the 30 ps margin.
+  whole and cgn_sig, cgn_spad and cgn_dma pass in parts. Every block of cgn_mxu, cgn_beam and cgn_vpu passes, but the
+  rests of these three units do not, and cgn_top has not been laid out as a whole. The rest of cgn_mxu fails hold at
+  BC after global routing, the rest of cgn_vpu meets timing at global routing but its detailed route needs more than
+  the machine's memory, and the global route of the rest of cgn_beam ends in congestion on the `queue_entry` bus
+  between its two blocks (`make pnr UNIT=cgn_beam PNR_BLOCK_KEEP=1 NUM_CORES=5`, `syn/README.md`, sections 4 and 6).
+- cgn_beam_queue passes with only +2 ps of WC setup slack (`make pnr UNIT=cgn_beam_queue NUM_CORES=5`). The detailed
+  routes of cgn_trace, cgn_spad, cgn_dma and the rest of cgn_vpu each need the machine alone.
+- The rest of cgn_mxu fails hold at BC by 65 ps after global routing on 86cbd2a, on a stage of the array's input skew
+  chains, with 3,538 hold buffers inserted (`make pnr UNIT=cgn_mxu PNR_BLOCK_KEEP=1 NUM_CORES=2`). On the stacked
+  floorplan its register clock spans about 300 ps along the 877 um column of rows, and hold repair stopped at
+  -87.6 ps on the reset input of the fourth accumulator group, whose clock pin is reached late. Setup is met at both
+  corners (+67 ps WC) since the output credit return was registered beside the accumulator groups, and global
+  routing has no overflow. Its detailed route was ended by the out-of-memory killer at 13.1 GB beside another route.
+  This is the second floorplan tried, and a clock tree that taps the column at every row or a shorter column of wider
+  rows would be the next step.
 - cgn_trace passes `make pnr UNIT=cgn_trace` with 9,002 hold buffers at clock tree synthesis (2.8 percent of its
   area), because its macro rows spread the register tree over five strips with about 135 ps of skew at BC. Its
   detailed route peaked at 22.1 GB of the machine's 23 GB.
-- The rest of cgn_vpu was 58,241 cells at placement on 0426c58, above cgn_trace, with 7,952 data endpoints below the
-  30 ps hold margin at BC before clock tree synthesis, most of them load-enable loops of a flop onto itself and writes
-  into register files with no logic between (`make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place
-  NUM_CORES=1`). Since then the parameter staging registers are gone at 16 lanes (about 16,000 cells by a Yosys
-  estimate of cgn_vpu_param), but the rest has not been laid out again.
+- The detailed route of the rest of cgn_vpu on 5b252d9 was ended by the out-of-memory killer at 24.3 GB in its second
+  iteration, at 9,906 violations, on five threads with only small simulations beside it (`make pnr UNIT=cgn_vpu
+  PNR_BLOCK_KEEP=1 NUM_CORES=5`). Its global route has no overflow and meets setup and hold at both corners (+161 and
+  +30 ps WC, +974 and +22 ps BC) with 56,081 cells and 11,701 hold buffers. It needs fewer threads or a smaller die.
 - cgn_vpu is above cgn_mxu at the place-and-route size, with 203,632 cells in its lanes alone (`make synth-cgn_vpu`),
   because the depthwise engine keeps its own requantizers for throughput.
 - DW_WAIT counts 119,208 cycles in `perf` (`make test`) against near zero, partly while the array is busy elsewhere, and
@@ -247,7 +248,7 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
 - `perf` and `slot_swap` do not count towards `make coverage`, because the default build is not instrumented for it.
 - At the place-and-route configuration the sequencer testbench does not check that the next depthwise starts within
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
-- The float64 decoder check misses its gate, 774 of 806 (96.0 %) against 98 % (`make numpy` on c74830c), and
+- The float64 decoder check misses its gate, 774 of 806 (96.0 %) against 98 % (`make numpy` on c74830c, gate still missed in the CI run of 28c3572), and
   `numpy_beam` stays in `KNOWN_FAIL`. Of the 32 misses, twelve have negative margins (the lane found the likelier
   prefix), six zero and ten below 1.5e-8 nats. `dv/py/beam_trace.py --classify` finds the lane's bases equal to the
   search of the specification on every miss, and finds the four misses above 1e-6 nats (0.29 to 0.73 nats) to be
@@ -272,7 +273,7 @@ The gate-level runs of the following table used the netlist of cgn_top_pnr from 
   specification states them. It does not show that cgn_mtab_check implements those rules, which the `mtab` unit test
   and the `weight_bounds` and `verify_rules` tests check by simulation. The simulation assertion `a_wgt_top` of cgn_dma still flags a tile request
   that ends above 2^40, and `make unit-run-dma_bounds` shows that it fires.
-- A full `.ci/run` of ffd9421 took 18.3 minutes and 131.0 CPU minutes on this machine, against 36.0 minutes and
+- A full `.ci/run` of 28c3572 took 20.7 minutes and 145.7 CPU minutes, and one of ffd9421 18.3 minutes and 131.0 CPU minutes on this machine, against 36.0 minutes and
   250.7 CPU minutes on 42a81f6. Most of the difference came from the vpu and mtab testbench builds, in which
   Verilator copied stimulus functions with fully unrolled loops into every call site (about 120 MB of C++ per build),
   and which are now built with `--unroll-count 4`. Their coverage builds keep the default. The coverage builds and runs

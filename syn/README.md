@@ -99,20 +99,20 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_trace NUM_CORES=4` |
 | cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | Passed | 70783fc, present | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
 | cgn_seq | 35,056 | 4,633.8 | 0 | +554 | +66 | +936 | +24 | 0 | Passed | b9bfaed, present | `make pnr UNIT=cgn_seq NUM_CORES=4` |
-| cgn_mxu_row (block) | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
-| cgn_mxu_acc (block) | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=1` |
-| cgn_mxu, rest | 6,627 at placement | 1,594.8 at floorplan (standard cells) | 20 | | | | | | Placement, rows in one column | 42a81f6, present | `make pnr UNIT=cgn_mxu PNR_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=2` |
+| cgn_mxu_row (block) | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_acc (block) | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=2` |
+| cgn_mxu, rest | 23,603 | 119,698.1 | 20 | +67 | +35 | +355 | -65 | | Global route, BC hold failing | 86cbd2a, present | `make pnr UNIT=cgn_mxu PNR_BLOCK_KEEP=1 NUM_CORES=2` |
 | cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | Passed | 42a81f6, present | `make pnr-block-cgn_dma_tile UNIT=cgn_dma NUM_CORES=4` |
 | cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | Passed | 42a81f6, present | `make pnr-block-cgn_dma_wr UNIT=cgn_dma NUM_CORES=2` |
 | cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +619 | +77 | +786 | +17 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1 NUM_CORES=7` |
 | cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3` (block stage) |
 | cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3`, detailed route resumed with `PNR_BLOCK_KEEP=1 NUM_CORES=4` |
-| cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | Passed | 8750d4e, present | `make pnr UNIT=cgn_vpu_lane NUM_CORES=2` |
-| cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | Passed | 13c2600, present | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
-| cgn_vpu, rest | 58,241 | 96,920.8 | 100 | | | | | | Placement | 0426c58, older | `make pnr UNIT=cgn_vpu PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=1` |
-| cgn_beam_search (block) | 42,629 | 5,342.9 | 0 | +199 | +68 | +735 | +30 | | Global route, no overflow | 289c4b7, present | `make pnr UNIT=cgn_beam_search PNR_STAGE=grt NUM_CORES=1` |
-| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_beam_queue NUM_CORES=7` |
-| cgn_beam, rest | 21,211 at floorplan | 2,563.2 at floorplan (standard cells) | 34 | | | | | | Placement | 289c4b7, present | `make pnr UNIT=cgn_beam PNR_STAGE=place PNR_BLOCK_STAGE=place PNR_BLOCK_KEEP=1 NUM_CORES=1` |
+| cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_vpu_lane NUM_CORES=1` |
+| cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
+| cgn_vpu, rest | 56,081 | 96,659.9 | 156 | +161 | +30 | +974 | +22 | | Global route, detailed route ended by the out-of-memory killer | 5b252d9, present | `make pnr UNIT=cgn_vpu PNR_BLOCK_KEEP=1 NUM_CORES=5` |
+| cgn_beam_search (block) | 42,629 | 5,342.9 | 0 | +182 | +49 | +770 | +19 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_beam_search NUM_CORES=5` |
+| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_beam_queue PNR_STAGE=grt NUM_CORES=2`, then `NUM_CORES=5` to finish |
+| cgn_beam, rest | 18,423 at synthesis | 11,245.8 at synthesis | 34 | | | | | | Global route, ended on congestion | 5b252d9, present | `make pnr UNIT=cgn_beam PNR_BLOCK_KEEP=1 NUM_CORES=5` |
 | cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` (block stage) |
 | cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_sig, whole | 51,328 at floorplan | 6,390.8 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig PNR_BLOCKS_cgn_sig= PNR_STAGE=floorplan NUM_CORES=1` |
@@ -121,9 +121,11 @@ Between each "present" commit and now the synthesized RTL of that unit changed o
 
 cgn_dma passes in parts. Its blocks were routed side by side in 61 and 28 minutes, and the rest took 67 minutes on seven threads, of which the detailed route took 31 minutes and peaked at 22.5 GB, so the rest of cgn_dma must be routed alone. Its violations fell from 8,100 after the first iteration to 370 after the third and to none in the stubborn-tile iterations. Its routed BC hold ends at +17 ps, inside the 30 ps margin.
 
-The blocks of cgn_mxu were routed again with the pins of the array stack (section 2), the row in 36 minutes at 4.6 GB and the accumulator group in 33 minutes at 3.3 GB. In the rest the 16 rows stand in one column, and each of the 6,810 nets between rows runs straight from pin to pin over 12.07 um with no buffer. At placement its worst WC setup path is -268.6 ps (-886.6 ps in all), from the input `sum_ready_i` through the grant of accumulator group 0 at the bottom of the die to the credit counter `reserved_q` near the top, over about 800 um of buffered wire. The worst path from register to register has +853 ps. A global route of that placement alone, with the clock as one net and no hold buffers, routed all 14,545 nets with no overflow, but the flow's clock tree and global route stages of the rest were not run.
+The blocks of cgn_mxu were routed with the pins of the array stack (section 2), the row in 34 minutes at 4.5 GB and the accumulator group in 22 minutes at 3.5 GB. In the rest the 16 rows stand in one column, and each of the 6,810 nets between rows runs straight from pin to pin over 12.07 um with no buffer. The output credit return, which ran about 800 um from `sum_ready_i` at the accumulator groups to the credit counter `reserved_q` and missed WC setup by 268.6 ps at placement on 42a81f6, is registered beside the groups since 86cbd2a. The rest then meets setup at both corners through global routing, which ends with no overflow at 0.85 percent use, and its worst WC path is +67 ps from `vec_valid_i` to `busy_o`. Hold at BC fails by 65 ps after global routing on a stage of the array's input skew chains (`u_array.g_skew[10].chain_q[3][5]` to `chain_q[4][5]`, nine levels of hold buffers), because the register clock arrives from 928 to 1,231 ps at BC along the 877 um column. Clock tree synthesis and global routing inserted 2,007 and 1,531 hold buffers, and hold repair stopped at -87.6 ps on the reset input of the fourth accumulator group, whose block clock pin is reached at 1,147 ps. The detailed route was ended by the out-of-memory killer at 13.1 GB in its first iteration, beside the detailed route of cgn_beam_queue, and was not started again because the rest fails hold.
 
-The blocks of cgn_beam place, and the rest of cgn_beam places its macro columns legally at 41 percent utilization. `check_power_grid` on that placement finds every shape of VDD and VSS connected. On a floorplan it reports unconnected instances, because the tie cells that the floorplan inserts are placed only in global placement. cgn_beam_search global-routes with no overflow at 47 percent use of M2. The figures of cgn_beam_search are those of global routing on estimated parasitics. cgn_beam_queue was taken to global route by `make pnr UNIT=cgn_beam_queue PNR_STAGE=grt NUM_CORES=2` and then routed alone on seven threads in 21 minutes of detailed routing with a peak of 12.0 GB, its violations falling from 14,342 after the first iteration to none after the sixth, and it ends with only +2 ps of WC setup slack.
+cgn_beam_search passed in 106 minutes on five threads. Its detailed route took 72 minutes and peaked at 13.7 GB, with the violations falling from 13,036 after the first iteration to none. cgn_beam_queue was taken to global route on two threads in 27 minutes and then routed on five in 33 minutes, of which the detailed route took 30 minutes at 11.3 GB, and it ends with only +2 ps of WC setup slack, as on 42a81f6. The rest of cgn_beam places its macro columns legally at 41 percent utilization on 289c4b7, and `check_power_grid` on that placement finds every shape of VDD and VSS connected. On a floorplan it reports unconnected instances, because the tie cells that the floorplan inserts are placed only in global placement. On the two routed blocks (5b252d9) it was placed and given its clock tree, and global routing stopped after its 30 overflow iterations with congestion (GRT-0116) in 47 minutes at 1.5 GB. The overflow summed over the congestion report fell from 1,003 after the fifth iteration to 13 at the end, and 185 of the nets the final report lists are `queue_entry` nets between cgn_beam_search and cgn_beam_queue, and the flow's final table gives a total overflow of 148,248 on M4 to M7, most of it on M6. A first run of it was ended by the out-of-memory killer beside the detailed route of the rest of cgn_vpu and resumed from its clock tree.
+
+The rest of cgn_vpu on 5b252d9 reached global routing in 41 minutes on one thread, with no overflow at 12.5 percent use, 62,772 nets and 1.88 m of wire, after 11,701 hold buffers at clock tree synthesis, and meets setup and hold at both corners there. Its detailed route on five threads ended its first iteration after 37 minutes with 13,484 violations at a peak of 23.5 GB, and the out-of-memory killer ended it at 24.3 GB in the second iteration, at 9,906 violations, with only small simulations beside it.
 
 ## 5 Gate-level runs
 
@@ -138,29 +140,28 @@ The gate-level runs take the netlist of cgn_top_pnr at the place-and-route confi
 
 Verilator uses the flip-flops of dv/gate/cgn_gate_flops.v, because it does not evaluate the UDP tables of the PDK sequential models. Each simulator build and run is capped at `GATE_MEM_LIMIT` of address space (7,000,000 KB by default) and each step at `GATE_TIMEOUT` (5,400 s by default). A target fails on a missing tool, netlist, cell model, Liberty or testbench file, on a crash or time-out, and when the testbench reports a failure or no pass.
 
-The latest runs, on the RTL of 5202d0f with NUM_CORES=1, JOBS=1 and the 7 GB cap beside the detailed routes of other units, gave the figures in the table below. The synthesized RTL has not changed since. The time of `make gate-smoke` includes the split and the unit libraries.
+The latest runs, on the RTL of 86cbd2a with NUM_CORES=1, JOBS=1 and the 7 GB cap beside the detailed routes of other units, gave the figures in the table below. The synthesized RTL has not changed since. The unit libraries of `make gate-smoke` were partly built by an earlier run on the same netlist that was stopped for memory, so its time is not that of a clean run.
 
 | Target | Result | Time | Peak memory | RTL |
 |---|---|---:|---:|---|
-| `make gate-netlist` | 1,112,518 cells in 84 modules | 667 s | 3.05 GB | 5202d0f |
-| `make gate-smoke` | 169 cells with 0 mismatches on 192,569 patterns, `smoke` 35 passed, 0 failed | 2,334 s | 3.47 GB | 5202d0f |
-| `make gate-xcheck` | 845 checks, 0 unknown, PASS | 354 s | 5.18 GB | 5202d0f |
+| `make gate-netlist` | 1,112,518 cells in 84 modules | 860 s | 3.06 GB | 86cbd2a |
+| `make gate-smoke` | `smoke` 35 passed, 0 failed | 1,308 s | 3.53 GB | 86cbd2a |
+| `make gate-xcheck` | 169 cells with 0 mismatches on 192,569 patterns, 845 checks, 0 unknown | 347 s | 5.18 GB | 86cbd2a |
 
 ## 6 Limits
 
 Release 1.0 is not declared, because not every unit has passed `make pnr`. The open points are listed below.
 
 - cgn_top has not been laid out as a whole, and cgn_sig, cgn_spad and cgn_dma are the only units in parts that have passed.
-- On 0426c58 the rest of cgn_mxu passed clock tree synthesis only with 9,474 hold buffers for 4,110 registers. About 6,000 of them would remain even at zero skew, because a deskew stage launches about 49 ps after its clock at BC against 11 ps of hold time, 25 ps of uncertainty and the 30 ps margin. No clock tree setting tried went below 9,474.
-- On 0426c58, in the rest of cgn_mxu, 14 of the 20 block clock pins had no leaf buffer and hang on a chain of long-wire buffers from `repair_clock_nets`. The three upper accumulator groups share one of them and are clocked at 677 to 843 ps at BC against 564 ps for group 0. Only the three pairs of row clock pins 4.1 um apart form macro clusters, so `-macro_clustering_max_diameter 5` changes nothing.
-- The clock tree, global route and detailed route of the rest of cgn_mxu have not been run on the array stack. Before it, on 0426c58, global routing was stopped at its 25th of 30 overflow iterations with 1,884 overflows, almost all on the nets between rows, which the stack now makes straight.
-- At placement the rest of cgn_mxu misses setup at WC by 268.6 ps on the credit return from `sum_ready_i` at the bottom of the column to `reserved_q` at its top, about 800 um of wire in one cycle. A register stage on that return, or a wider and shorter row, would be needed if timing repair after the clock tree does not close it.
+- The rest of cgn_mxu fails hold at BC by 65 ps after global routing on a stage of the array's input skew chains, with 2,007 hold buffers from clock tree synthesis and 1,531 from global routing (86cbd2a). The register clock spans about 300 ps along the column of rows, and a skew chain stage launches about 49 ps after its clock at BC against 11 ps of hold time, 25 ps of uncertainty and the 30 ps margin. On the earlier floorplan (0426c58) the same chains took 9,474 hold buffers at clock tree synthesis.
+- In the rest of cgn_mxu the block clock pin of the fourth accumulator group is reached at 1,147 ps at BC, later than the registers around it, and hold repair stopped at -87.6 ps on its reset input. A clock tree that taps the column at every row, or a shorter column of wider rows, would be needed.
+- The detailed route of the rest of cgn_mxu needs more than 13.1 GB, where the out-of-memory killer ended it beside another route, and has not run alone.
 - The detailed route of the rest of cgn_dma peaked at 22.5 GB of the machine's 23 GB, and its two block clock pins hang without a leaf buffer at about 200 ps slew.
 - The detailed route of the rest of cgn_spad peaked at 20.1 GB, and its routed BC hold ends at +10 ps on `win_cmd_i[16]` to the block pin `u_win/cmd_i[16]`, a path with no logic, inside the 30 ps margin.
-- cgn_beam_queue ends routing with +2 ps of WC setup slack, so any change to it must be timed again. Its detailed route peaked at 12.0 GB, and earlier runs of it were ended beside other routes by the out-of-memory killer or stopped before they ended.
-- cgn_beam_search has 42,629 cells after clock tree synthesis and has not been detail-routed. By the memory of the other routes its detailed route needs 12 to 15 GB, so it must run alone.
-- The rest of cgn_vpu (on 0426c58, older RTL) has 7,952 data endpoints below the 30 ps hold margin at BC after placement. 1,315 are zero-logic writes into register files, whose models ask 50 ps of hold, and 5,389 are load-enable loops of a flop onto itself. Its clock tree synthesis and hold repair have not been run.
-- The rest of cgn_vpu was 58,241 cells at placement on 0426c58, above the 51,529 of cgn_trace, the largest design routed here. The 5,376 staging flops behind most of that growth are gone at this configuration since 25ffd9d, which leaves an estimated 42,000 cells, but the rest has not been laid out again.
+- cgn_beam_queue ends routing with +2 ps of WC setup slack, so any change to it must be timed again. Its detailed route peaked at 11.3 GB.
+- The detailed route of the rest of cgn_vpu needs more than the machine's 24 GB on five threads. A run on fewer threads, or a floorplan with less empty area (the rest uses 12.5 percent of its routing resources), would be needed.
+- The rest of cgn_vpu has 56,081 cells after global routing, above the 51,529 of cgn_trace, of which 11,701 are hold buffers from clock tree synthesis. On 0426c58 most of its endpoints below the hold margin were zero-logic writes into register files and load-enable loops of flops onto themselves, and the endpoints of 5b252d9 were not sorted again.
+- The global route of the rest of cgn_beam ends in congestion on the `queue_entry` bus from cgn_beam_search to cgn_beam_queue over the blocks, on M4 to M6. Its pins are placed by the flow, and pin constraints that put both ends of the bus on facing edges, as for the rows of cgn_mxu, would be the next step.
 - Nothing repairs hold after detailed routing, so routed BC hold ends inside the 30 ps margin, for example at +17 ps in cgn_trace and +19 ps in the rest of cgn_sig.
 - cgn_vpu is above cgn_mxu, with 203,632 cells in its lanes alone, because the depthwise engine keeps its own requantizers for throughput.
 - The reference pin is the first flop by name and can be clocked early (767 ps against a median of 810 ps at BC in the rest of cgn_mxu).
