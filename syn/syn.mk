@@ -124,10 +124,6 @@ PNR_PARTED          := cgn_mxu cgn_vpu cgn_beam cgn_dma cgn_spad cgn_sig
 
 $(foreach unit,$(PNR_PARTED),$(foreach block,$(PNR_BLOCKS_$(unit)),$(eval PNR_OWNER_$(block) := $(unit))))
 
-# Layout configurations of cgn_pkg, set for a unit and for its blocks
-PNR_LAYOUT_cgn_beam := CGN_LAYOUT_BEAM
-PNR_LAYOUT_cgn_spad := CGN_LAYOUT_SPAD
-
 PNR_BLOCK_STAGE ?= finish
 
 # With PNR_BLOCK_KEEP=1 a block is taken as its run left it and never run
