@@ -269,7 +269,7 @@ and the program, ACTIVATE makes the slot VALID and RETIRE waits for the slot's r
 RETIRING slot is never written, so every chunk sees one unchanging slot. Model loads have the lowest read priority
 and at most four bursts outstanding, so chunks on other slots keep their throughput.
 Each load request is one burst of at most 16 beats and is raised only in a cycle in which the DMA takes it, so after
-an ERASE only the one burst that the DMA may hold is still issued.
+an ERASE only the burst on the AR channel and the one burst that the DMA holds are still issued.
 
 7 Budgets
 =========

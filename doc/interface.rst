@@ -99,6 +99,7 @@ following table.
 Access                                                                  Outcome
 ======================================================================  ================================================
 Unmapped offset                                                         SLVERR, read data 0
+Address bits 1:0 not zero                                               SLVERR, read data 0, no effect
 Write to a read-only register                                           SLVERR, no effect
 Read of a write-only register                                           OKAY, data 0
 Write with WSTRB other than 0xF                                         SLVERR, no effect
@@ -155,7 +156,8 @@ Offset  Name                Acc    Fields
 0x05C   CQ_HEAD             RW     [15:0] consumer index (0). SLVERR if >= CQ_SIZE.
 0x060   CQ_TAIL             RO     [15:0] next entry the block writes (0)
 0x070   SLOT_CMD            WO     [2:0] command, [15:8] slot (section 7)
-0x074   SLOT_CMD_RESULT     RO     [1:0] result of the last command (0), [31] command pending (0)
+0x074   SLOT_CMD_RESULT     RO     [1:0] result of the last command (0), [31] command pending, set from the
+                                   SLOT_CMD write until its result is shown (0)
 0x078   SLOT_MODEL_LO       RW     [31:5] model image address bits 31:5 (0)
 0x07C   SLOT_MODEL_HI       RW     [7:0] model image address bits 39:32 (0)
 0x080   SLOT_STATUS0..3     RO     At 0x080 + 4s: [1:0] state, [2] verified, [6:4] load result, [12:8] references
@@ -176,6 +178,11 @@ CQ_SIZE resets CQ_HEAD and CQ_TAIL to zero and the phase to 1.
 CTRL.ENABLE lets the command unit fetch and dispatch descriptors. Clearing it stops fetch and dispatch, while chunks
 already dispatched still complete. STATUS.IDLE is set when no chunk is in flight, no AXI transaction is outstanding
 and no model load or verify runs. Software that wants a clean point clears ENABLE and waits for IDLE.
+
+A descriptor counts from its dispatch. Descriptors that are fetched but not yet dispatched do not clear IDLE. They are
+dispatched when ENABLE is set again, and are dropped, to be fetched again from SQ_HEAD, when SQ_SIZE is written or
+SQ_BASE changes. A read that the block has formed counts as outstanding before it appears on the AR channel. A
+descriptor read formed before ENABLE is cleared is still issued, and its descriptors wait as above.
 
 STATUS.HALTED is set when a completion write receives an error response. CQ_ERR_INDEX then holds its ring index and
 the FATAL event is raised. While halted, the block fetches, dispatches and writes no completions. Chunks already
@@ -362,6 +369,9 @@ so a write of 1 to COMPLETION made after that response always clears the entry's
 has cleared is shown in CQ_TAIL by every read taken in or after the cycle of the write, so software that clears
 COMPLETION before it reads CQ_TAIL misses no entry.
 
+The chunk's slot reference is released at the OKAY response. After SLVERR or DECERR it is held until the retried
+write is answered OKAY.
+
 A write of 1 to COMPLETION taken in cycle C meets a completion whose B handshake is near it as given in the
 following table.
 
@@ -451,11 +461,14 @@ Code   Command    Accepted in                      Effect
 =====  =========  ===============================  ====================================================================
 1      LOAD       EMPTY                            LOADING. The model image is read into the slot.
 2      VERIFY     LOADING, last LOAD ended OK      Clears verified, checks CRCs and program. Sets verified on a pass.
-3      ACTIVATE   LOADING and verified             VALID within 8 cycles
-4      RETIRE     VALID                            RETIRING, then EMPTY when the references reach zero
+3      ACTIVATE   LOADING and verified             VALID
+4      RETIRE     VALID                            RETIRING, then EMPTY when the references reach zero.
+                                                   Clears verified.
 5      ERASE      any                              Aborts a LOAD or VERIFY after its reads return, then RETIRING
-                                                   while references remain, then EMPTY
+                                                   while references remain, then EMPTY. Clears verified.
 =====  =========  ===============================  ====================================================================
+
+RETIRE and ERASE leave the load result as it was, except that an ERASE that aborts a LOAD or VERIFY ends it ABORTED.
 
 The result of each command is given in SLOT_CMD_RESULT as in the following table. A command whose result is not OK
 (REFUSED, BUSY or RANGE) is refused. It changes nothing, counts in CMD_REFUSED and raises SLOT_REFUSED.
@@ -478,10 +491,10 @@ failed LOAD or VERIFY leaves the slot in LOADING and unverified. After a failed 
 has ended OK. A failed VERIFY leaves the loaded image as it was, so VERIFY can be repeated.
 
 An ERASE of a LOADING slot whose LOAD or VERIFY is still running makes the slot EMPTY at once. The running LOAD or
-VERIFY requests no further reads. One burst that the DMA has already taken from it may still be issued after the
-ERASE is answered, and its data is dropped with that of the reads still outstanding. The load result stays 1
-(running) until they have returned and then becomes 6 (ABORTED), at which point the LOAD or VERIFY ends. Until it
-ends, another LOAD or VERIFY is answered BUSY.
+VERIFY requests no further reads. After the ERASE is answered, at most two of its bursts take their AR handshake:
+one already presented on the AR channel, and one that the DMA has taken and presents after the answer. Their data is
+dropped with that of the reads still outstanding. The load result stays 1 (running) until they have returned and then
+becomes 6 (ABORTED), at which point the LOAD or VERIFY ends. Until it ends, another LOAD or VERIFY is answered BUSY.
 
 7.2 Model image
 ---------------
@@ -539,7 +552,8 @@ Bits       Field         Description
 
 VERIFY passes when both CRCs match and the program obeys every rule below. The load result is PROGRAM when a rule
 is broken, whether or not a CRC differs as well, and CRC when every rule holds and a CRC differs. The rules are
-known when the VERIFY starts, so a VERIFY that ends PROGRAM reads no weights.
+known when the VERIFY starts, so a VERIFY that ends PROGRAM reads no weights. A VERIFY that does not end PROGRAM
+reads the whole weight image, unless an ERASE aborts it (section 7.1).
 
 * The magic is correct, array_dim equals ArrayDim and layers is 1 to MaxLayers.
 * weight_bytes is a multiple of 32, and weight_addr is 32-byte aligned with bits 63:40 zero. The image ends at or
@@ -785,7 +799,8 @@ Host write of SQ_TAIL and a fetch                          The fetch sees either
 12 Performance
 ==============
 
-The targets are given in the following table, each with the test that measures it.
+The targets are those of the default configuration. They are given in the following table, each with the test that
+measures it.
 
 ==================================================================================  ==========  =====================
 Target                                                                              Limit       Measured by

@@ -1804,7 +1804,7 @@ Result layout, zero pad, moves clear from frames on           6.3        every t
 Bytes past the written beats untouched                        6.3        ``all_blank``, ``soak``                 yes
 Nothing written for a chunk that is not OK                    6.3        ``reject``, ``axi_stress``              yes
 Each command accepted only in its states                      7.1        ``slot_matrix``                         yes
-ACTIVATE gives VALID within 8 cycles                          7.1        ``abort_reload``                        added
+ACTIVATE gives VALID                                          7.1        ``abort_reload``                        added
 Refused command changes nothing, counts, raises SLOT_REFUSED  7.1        ``slot_matrix``, ``cmd_refused``        yes
 RANGE before REFUSED before BUSY                              7.1        ``slot_matrix``                         yes
 ACTIVATE, RETIRE and ERASE never wait for a LOAD              7.1        ``slot_matrix``                         yes
@@ -1813,7 +1813,7 @@ VERIFY refused after a failed LOAD                            7.1        ``slot_
 A failed VERIFY can be repeated                               7.1        ``slot_matrix``, ``err_matrix``         yes
 VERIFY clears verified, a failed VERIFY leaves it clear       7.1        ``reverify``, ``slot_cmds``             traced
 ERASE of a running LOAD or VERIFY, BUSY until ABORTED         7.1        ``slot_matrix``, ``axi_stress``         yes
-Aborted LOAD or VERIFY reads one burst at most, none stale    7.1        ``abort_reload``, every test (DRAM      added
+Aborted LOAD or VERIFY issues two bursts at most, none stale  7.1        ``abort_reload``, every test (DRAM      added
                                                                          model)
 RETIRE gives EMPTY when the references reach zero             7.1        ``retire_busy``, ``retire_queued``      yes
 References count to RobDepth, each released by its response   4.2, 7.1   ``refs_full``                           traced
@@ -2040,8 +2040,8 @@ whose sample data is still held back.
 SLOT_CMD_RESULT bit 31 is read as set beside the write of every command, and clear two cycles later on every seed,
 also for a LOAD or VERIFY that then runs for thousands of cycles. The pending bit therefore covers the command up to
 its result, not the LOAD or VERIFY it starts, whose progress STATUS.LOAD_BUSY and the load result in SLOT_STATUS
-report. The specification does not bound the time a command stays pending, so only the read beside the write can
-show the bit set.
+report. The specification holds the bit set only until the command's result is shown, by C + 2 for a write in
+cycle C, so only the reads beside the write can show it.
 
 The new tests run on the small build only. Their results on seed 1 (``make top-run-small_<test>``) and on seeds 2 and 3
 (``make sweep-top-<test> SEEDS="2 3"``) are given in the following table. Every passing test passed on all three
