@@ -16,9 +16,6 @@ RTL_F      := rtl/cgn_top.f
 VLT        := lint/verilator.vlt
 TOPS       := cgn_top cgn_top_pnr
 
-# Layout configurations of single units (syn/README.md, section 10), as unit:define
-LAYOUTS    := cgn_beam:CGN_LAYOUT_BEAM cgn_spad:CGN_LAYOUT_SPAD
-
 VFLAGS     := --timing -Wall -Wno-fatal --assert -O2 -j $(JOBS) --x-assign unique --x-initial unique --output-split-cfuncs 500
 VRUN       := +verilator+rand+reset+2
 
@@ -67,14 +64,6 @@ lint:
 	  echo "== slang $$top"; \
 	  $(SLANG) -q -f $(RTL_F) --top $$top; \
 	done
-	@# A unit alone leaves constants of other units' packages unused
-	@set -e; for layout in $(LAYOUTS); do \
-	  unit=$${layout%%:*}; define=$${layout#*:}; \
-	  echo "== verilator -Wall $$unit ($$define)"; \
-	  $(VERILATOR) --lint-only -Wall -Wno-UNUSEDPARAM $(VLT) +define+CGN_PNR_BUILD+$$define -f $(RTL_F) --top-module $$unit; \
-	  echo "== slang $$unit ($$define)"; \
-	  $(SLANG) -q -D CGN_PNR_BUILD -D $$define -f $(RTL_F) --top $$unit; \
-	done
 	@echo "lint: clean"
 
 # -----------------------------------------------------------------------------
@@ -88,14 +77,6 @@ elab:
 	    hierarchy -top $$top; proc; flatten; opt_clean; check -assert; \
 	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null 2>&1 \
 	    || { tail -40 $(BUILD)/elab/$$top.log; exit 1; }; \
-	done
-	@set -e; for layout in $(LAYOUTS); do \
-	  unit=$${layout%%:*}; define=$${layout#*:}; \
-	  echo "== yosys $$unit ($$define)"; \
-	  $(YOSYS) -q -l $(BUILD)/elab/$$unit.log -p "read_slang -D SYNTHESIS -D CGN_PNR_BUILD -D $$define -f $(RTL_F) --top $$unit; \
-	    hierarchy -top $$unit; proc; flatten; opt_clean; check -assert; \
-	    select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr" > /dev/null 2>&1 \
-	    || { tail -40 $(BUILD)/elab/$$unit.log; exit 1; }; \
 	done
 	@echo "elab: clean"
 

@@ -26,13 +26,11 @@ export VERILOG_FILES = $(CGN_FILES) \
                        $(CGN_ROOT)/rtl/lib/cgn_asap7_macros.sv
 export VERILOG_INCLUDE_DIRS = $(CGN_INCS)
 
-# The full-size run keeps the default configuration and only maps memories.
-# A layout run can also name a smaller layout configuration of cgn_pkg
-CGN_LAYOUT ?=
+# The full-size run keeps the default configuration and only maps memories
 ifeq ($(CGN_VARIANT),full)
 export VERILOG_DEFINES = -D SYNTHESIS -D CGN_ASAP7_MACROS
 else
-export VERILOG_DEFINES = -D SYNTHESIS -D CGN_ASAP7_MACROS -D CGN_PNR_BUILD $(addprefix -D ,$(CGN_LAYOUT))
+export VERILOG_DEFINES = -D SYNTHESIS -D CGN_ASAP7_MACROS -D CGN_PNR_BUILD
 endif
 
 # Units whose Cfg default still names another configuration are forced onto the

@@ -140,8 +140,7 @@ PNR_OWNER     := $(PNR_OWNER_$(UNIT))
 PNR_BLOCKS    := $(PNR_BLOCKS_$(UNIT))
 PNR_BLOCK_DIR := $(SYN_BUILD)/pnr/$(UNIT)_blocks
 PNR_ARGS      := $(if $(PNR_BLOCKS),CGN_BLOCKS="$(PNR_BLOCKS)" CGN_BLOCK_DIR=$(PNR_BLOCK_DIR)) \
-                 $(if $(PNR_OWNER),CGN_BLOCK_OF=$(PNR_OWNER)) \
-                 $(addprefix CGN_LAYOUT=,$(PNR_LAYOUT_$(or $(PNR_OWNER),$(UNIT))))
+                 $(if $(PNR_OWNER),CGN_BLOCK_OF=$(PNR_OWNER))
 
 pnr: $(addprefix pnr-block-,$(PNR_BLOCKS))
 	@mkdir -p $(SYN_BUILD)/pnr/$(UNIT)
@@ -164,8 +163,7 @@ $(addprefix pnr-block-,$(PNR_BLOCKS)): pnr-block-%:
 	stem=$(PNR_ABSTRACT_$(PNR_BLOCK_STAGE)); \
 	if [ ! $$results/$*.lef -nt $$results/$$stem.odb ] || [ "$$(cat $$run/abstract.stage 2>/dev/null)" != $$stem ]; then \
 	  echo "== abstract of $* from $$stem"; \
-	  $(ORFS) UNIT=$* WORK_HOME=$$run CGN_BLOCK_OF=$(PNR_OWNER_$*) \
-	    $(addprefix CGN_LAYOUT=,$(PNR_LAYOUT_$(PNR_OWNER_$*))) ABSTRACT_SOURCE=$$stem \
+	  $(ORFS) UNIT=$* WORK_HOME=$$run CGN_BLOCK_OF=$(PNR_OWNER_$*) ABSTRACT_SOURCE=$$stem \
 	    do-generate_abstract > $$run/abstract.log 2>&1 || { tail -30 $$run/abstract.log; exit 1; }; \
 	  echo $$stem > $$run/abstract.stage; \
 	fi; \

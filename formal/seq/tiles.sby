@@ -15,8 +15,7 @@
 # solver closes each step far sooner than all of them at once.
 #
 # Every step runs at both ArrayDim values of the package, 16 (CgnPnrCfg, the
-# smallest) and 64 (CgnDefaultCfg). The layout configurations differ from
-# CgnPnrCfg only in MaxBeam and SpadBanks, which cgn_seq does not read.
+# smallest) and 64 (CgnDefaultCfg).
 #
 # The two cover tasks fix every input and run from reset through the layer
 # setup: cover_tiles reaches the last tile of a layer of two output, tap and

@@ -56,29 +56,8 @@ package cgn_pkg;
     RawAreas:   2
   };
 
-  // Layouts of single units, each the place-and-route configuration with one
-  // field changed. cgn_beam keeps 16 survivors, because its search and queue
-  // are each above what one layout run can route at 32. cgn_spad keeps 8 banks
-  // of twice the depth. Each bank then holds 8 macros in place of 4, so the
-  // macros and the 32-way read select stay the same.
-  function automatic cgn_cfg_t pnr_cfg_with(int unsigned max_beam, int unsigned spad_banks);
-    cgn_cfg_t cfg;
-    cfg           = CgnPnrCfg;
-    cfg.MaxBeam   = max_beam;
-    cfg.SpadBanks = spad_banks;
-    return cfg;
-  endfunction
-
-  localparam cgn_cfg_t CgnLayoutBeamCfg = pnr_cfg_with(16, CgnPnrCfg.SpadBanks);
-  localparam cgn_cfg_t CgnLayoutSpadCfg = pnr_cfg_with(CgnPnrCfg.MaxBeam, 8);
-
-  // Units synthesized alone take this configuration, so one flag selects the
-  // layout build, and a second one a layout of a single unit
-`ifdef CGN_LAYOUT_BEAM
-  localparam cgn_cfg_t CgnBuildCfg = CgnLayoutBeamCfg;
-`elsif CGN_LAYOUT_SPAD
-  localparam cgn_cfg_t CgnBuildCfg = CgnLayoutSpadCfg;
-`elsif CGN_PNR_BUILD
+  // Units synthesized alone take this configuration, so one flag selects the layout build
+`ifdef CGN_PNR_BUILD
   localparam cgn_cfg_t CgnBuildCfg = CgnPnrCfg;
 `else
   localparam cgn_cfg_t CgnBuildCfg = CgnDefaultCfg;

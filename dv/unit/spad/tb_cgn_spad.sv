@@ -1,6 +1,6 @@
 // =============================================================================
 // tb_cgn_spad.sv
-// Scratchpad unit testbench at three configurations
+// Scratchpad unit testbench at both configurations
 // =============================================================================
 
 module tb_cgn_spad;
@@ -12,13 +12,10 @@ module tb_cgn_spad;
   logic rst_n;
   logic done_large;
   logic done_small;
-  logic done_layout;
   int   passed_large;
   int   failed_large;
   int   passed_small;
   int   failed_small;
-  int   passed_layout;
-  int   failed_layout;
 
   initial begin
     clk = 1'b0;
@@ -58,19 +55,6 @@ module tb_cgn_spad;
     .failed_o (failed_small)
   );
 
-  // Layout build of the unit alone, with 8 banks
-  tb_cgn_spad_env #(
-    .Cfg     (CgnLayoutSpadCfg),
-    .Seed    (31),
-    .NumRand (3000)
-  ) u_layout (
-    .clk_i    (clk),
-    .rst_ni   (rst_n),
-    .done_o   (done_layout),
-    .passed_o (passed_layout),
-    .failed_o (failed_layout)
-  );
-
   // ---------------------------------------------------------------------------
   // Watchdog and summary
   // ---------------------------------------------------------------------------
@@ -79,20 +63,19 @@ module tb_cgn_spad;
     automatic longint cycles = 0;
     automatic int     failures;
     @(posedge rst_n);
-    while (!(done_large && done_small && done_layout)) begin
+    while (!(done_large && done_small)) begin
       @(posedge clk);
       cycles++;
       if (cycles > WatchdogCycles) begin
-        $display("%0d passed, %0d failed", passed_large + passed_small + passed_layout,
-                 failed_large + failed_small + failed_layout + 1);
+        $display("%0d passed, %0d failed", passed_large + passed_small,
+                 failed_large + failed_small + 1);
         $fatal(1, "watchdog: no finish after %0d cycles", cycles);
       end
     end
     // A configuration that checked nothing counts as a failure
-    failures = failed_large + failed_small + failed_layout + int'(passed_large == 0)
-        + int'(passed_small == 0) + int'(passed_layout == 0);
+    failures = failed_large + failed_small + int'(passed_large == 0) + int'(passed_small == 0);
     $display("finished after %0d cycles", cycles);
-    $display("%0d passed, %0d failed", passed_large + passed_small + passed_layout, failures);
+    $display("%0d passed, %0d failed", passed_large + passed_small, failures);
     if (failures > 0) begin
       $fatal(1, "scratchpad test failed");
     end

@@ -743,7 +743,6 @@ module tb_cgn_spad_env
   // Every stream and the window reader on one bank in every cycle
   task automatic bank_conflict(int unsigned bank, int unsigned commands);
     string names[NumShared] = '{"pw", "rr", "dw", "dww", "sg"};
-    string label;
     cgn_win_cmd_t cmd;
     longint first_cycle;
     longint vectors;
@@ -798,13 +797,11 @@ module tb_cgn_spad_env
     full_rate = 1'b0;
     stall_pct = 30;
 
-    // Builds with other than 16 banks are named by their bank count
-    label = (NumBanks == 16) ? $sformatf("a%0d", Bytes) : $sformatf("a%0d_b%0d", Bytes, NumBanks);
     $display("[spad A=%0d] bank %0d of %0d conflict: %0.3f window vectors per cycle", Bytes, bank,
              NumBanks, rate);
     for (int stream = 0; stream < NumShared; stream++) begin
-      $display("TARGET spad_wait_%s_%s_bank%0d measured=%0d limit=%0d %s", names[stream], label, bank,
-               stall_max[stream], WaitLimit, (stall_max[stream] <= WaitLimit) ? "PASS" : "FAIL");
+      $display("TARGET spad_wait_%s_a%0d_bank%0d measured=%0d limit=%0d %s", names[stream], Bytes,
+               bank, stall_max[stream], WaitLimit, (stall_max[stream] <= WaitLimit) ? "PASS" : "FAIL");
       if (stall_max[stream] > WaitLimit) begin
         fail($sformatf("%s waited %0d cycles on bank %0d", names[stream], stall_max[stream], bank));
       end else if (stall_max[stream] == 0) begin
@@ -813,7 +810,7 @@ module tb_cgn_spad_env
         passed++;
       end
     end
-    $display("TARGET spad_wait_win_%s_bank%0d measured=%0d limit=%0d %s", label, bank, win_max,
+    $display("TARGET spad_wait_win_a%0d_bank%0d measured=%0d limit=%0d %s", Bytes, bank, win_max,
              WinLimit, (win_max <= WinLimit) ? "PASS" : "FAIL");
     if (win_max > WinLimit) begin
       fail($sformatf("window reader waited %0d cycles on bank %0d", win_max, bank));
