@@ -4,7 +4,7 @@
 
 Every unit is synthesized and laid out on ASAP7 by the stock OpenROAD flow from one configuration (syn/config.mk) and one set of constraints (syn/constraints.sdc). The make variable `UNIT` names the unit, which becomes the top of the file list rtl/cgn_top.f as read by the slang front end. `SYNTHESIS` and `CGN_ASAP7_MACROS` are always defined, so the RAM wrappers (rtl/lib/cgn_ram_1p_asap7.sv, rtl/lib/cgn_ram_1r1w_asap7.sv) map arrays above 4,096 bits onto fakeram and fakeregfile macros, and `SYNTH_MEMORY_MAX_BITS` of 4,096 stops synthesis on any larger array left in flops.
 
-The build has three configurations, all taken from `Cfg = cgn_pkg::CgnBuildCfg`. The place-and-route configuration (16 by 16 array, 64 KiB scratchpad) is set by `CGN_PNR_BUILD` under the default `CGN_VARIANT=pnr` and serves `make pnr` and `make gate-netlist`. The default configuration (64 by 64 array, 1 MiB scratchpad, 16 contexts, two lanes) is set by `CGN_VARIANT=full`, which leaves `CGN_PNR_BUILD` out, and serves `make synth` and `make synth-<unit>`. Two layout configurations change one field each of the place-and-route one and are defined through `CGN_LAYOUT`: `CGN_LAYOUT_BEAM` keeps 16 beam survivors in place of 32, and `CGN_LAYOUT_SPAD` holds 8 scratchpad banks of 512 words in place of 16 of 256.
+The build has two configurations, both taken from `Cfg = cgn_pkg::CgnBuildCfg`. The place-and-route configuration (16 by 16 array, 64 KiB scratchpad) is set by `CGN_PNR_BUILD` under the default `CGN_VARIANT=pnr` and serves `make pnr` and `make gate-netlist`. It keeps the 32 beam survivors and 16 scratchpad banks of the default configuration, and every unit and block is laid out at it. The default configuration (64 by 64 array, 1 MiB scratchpad, 16 contexts, two lanes) is set by `CGN_VARIANT=full`, which leaves `CGN_PNR_BUILD` out, and serves `make synth` and `make synth-<unit>`.
 
 The units in `CGN_NOCFG_UNITS` (cgn_top, cgn_top_pnr, cgn_vpu_lane, cgn_vpu_dw_lane, cgn_sig_hist) get no Cfg override, because the two tops choose their own and the others have no Cfg parameter. Synthesis runs with `SYNTH_ARGS = -noabc`, and timing uses the WC corner for synthesis and both WC and BC (`CORNERS`) for analysis. Floorplans use `CORE_UTILIZATION` 40, `CORE_ASPECT_RATIO` 1, `CORE_MARGIN` 2 and `PLACE_DENSITY` 0.60 for every unit.
 
@@ -25,9 +25,9 @@ At full size cgn_mxu and cgn_vpu are too large to flatten in one synthesis run. 
 
 ## 2 Layout in parts
 
-Whole routes of 20,000 to 35,000 cells took one to two hours and 9 to 12 GB on the shared machine, so the six units above about 40,000 cells are laid out in parts. In each, blocks of the unit are routed alone and the rest of the unit reads them as macros. The blocks are listed in `PNR_BLOCKS_<unit>` in syn.mk. They are cgn_mxu_row (16 instances) and cgn_mxu_acc (4) in cgn_mxu (184,988 cells whole at the place-and-route configuration), cgn_vpu_lane (16) and cgn_vpu_dw_lane (16) in cgn_vpu (above 200,000), cgn_beam_search and cgn_beam_queue in one lane of cgn_beam (130,035, laid out at `CGN_LAYOUT_BEAM`), cgn_dma_tile and cgn_dma_wr in cgn_dma (63,595), cgn_spad_win in cgn_spad (54,267, laid out at `CGN_LAYOUT_SPAD`) and cgn_sig_hist in cgn_sig (47,645). cgn_trace, at 51,529 cells with 70 macros, is the exception and was routed whole in 67 minutes on four cores.
+Whole routes of 20,000 to 35,000 cells took one to two hours and 9 to 12 GB on the shared machine, so the six units above about 40,000 cells are laid out in parts. In each, blocks of the unit are routed alone and the rest of the unit reads them as macros. The blocks are listed in `PNR_BLOCKS_<unit>` in syn.mk. They are cgn_mxu_row (16 instances) and cgn_mxu_acc (4) in cgn_mxu (184,988 cells whole at the place-and-route configuration), cgn_vpu_lane (16) and cgn_vpu_dw_lane (16) in cgn_vpu (above 200,000), cgn_beam_search and cgn_beam_queue in one lane of cgn_beam (130,035), cgn_dma_tile and cgn_dma_wr in cgn_dma (63,595), cgn_spad_win in cgn_spad (54,267) and cgn_sig_hist in cgn_sig (47,645). cgn_trace, at 51,529 cells with 70 macros, is the exception and was routed whole in 67 minutes on four cores.
 
-A block is an ordinary `make pnr` run under $(BUILD)/pnr/<block>/ with the constraints of section 3 and the layout configuration of its unit. Once it has reached `PNR_BLOCK_STAGE`, the flow's `generate_abstract` step writes its abstract from that stage: a LEF with the occupied layers blocked and a Liberty timing model per corner (`write_timing_model`), taken at finish from the extracted parasitics with propagated clocks. The LEF, both models and, from finish only, the GDS are copied into $(BUILD)/pnr/<unit>_blocks, which is the unit's `CGN_BLOCK_DIR`. The abstract is written again when its source stage is newer or another stage is asked for. An abstract from place has no clock tree behind its clock pin, so its model carries the whole clock net of the block as pin capacitance (580 fF on cgn_mxu_row) and no insertion delay. The rest of cgn_mxu built on such abstracts failed hold repair at clock tree synthesis on -5,859 ps at the row inputs, so clock tree work on a rest takes its blocks from cts at least.
+A block is an ordinary `make pnr` run under $(BUILD)/pnr/<block>/ with the constraints of section 3 at the place-and-route configuration. Once it has reached `PNR_BLOCK_STAGE`, the flow's `generate_abstract` step writes its abstract from that stage: a LEF with the occupied layers blocked and a Liberty timing model per corner (`write_timing_model`), taken at finish from the extracted parasitics with propagated clocks. The LEF, both models and, from finish only, the GDS are copied into $(BUILD)/pnr/<unit>_blocks, which is the unit's `CGN_BLOCK_DIR`. The abstract is written again when its source stage is newer or another stage is asked for. An abstract from place has no clock tree behind its clock pin, so its model carries the whole clock net of the block as pin capacitance (580 fF on cgn_mxu_row) and no insertion delay. The rest of cgn_mxu built on such abstracts failed hold repair at clock tree synthesis on -5,859 ps at the row inputs, so clock tree work on a rest takes its blocks from cts at least.
 
 The rest of the unit is synthesized with its blocks as black boxes and floorplanned with each block instance as a macro beside the RAM macros. Paths inside a block are timed in the block's run, and paths that cross a block pin are timed in the unit's run through the block's Liberty model, at both corners. The model carries the block's clock insertion delay as `min_clock_tree_path` and `max_clock_tree_path` arcs, so the constraints set no latency on block pins. Clock tree synthesis builds one tree to the macro clock pins and one to the registers, and delays the earlier root until the average macro arrival plus insertion delay meets the average register arrival. A unit in parts passes when its own run and the runs of all its blocks pass, and a release run (`PNR_BLOCK_STAGE=finish`) merges the GDS of every block, so every block must have finished first.
 
@@ -37,7 +37,6 @@ The settings of the parts method and of the other layouts that differ from the s
 |---|---|---|---|
 | `PNR_BLOCK_STAGE` (syn.mk) | finish; also place, cts or route (3_place, 4_cts, 5_route, 6_final) | blocks of a unit | Pins are placed only during placement, so place is the earliest stage an abstract can come from, cts is the earliest with a clock tree behind the clock pin, and only finish gives routed parasitics and a GDS. |
 | `PNR_BLOCK_KEEP` (syn.mk) | 0; 1 takes each block as its run left it and fails if the stage is missing | blocks of a unit | The flow judges by file times and would otherwise run a block again from synthesis whenever any RTL file is newer, as in a fresh worktree. |
-| `PNR_LAYOUT_cgn_beam`, `PNR_LAYOUT_cgn_spad` (syn.mk) | `CGN_LAYOUT_BEAM`, `CGN_LAYOUT_SPAD`, passed as `CGN_LAYOUT` | cgn_beam, cgn_spad and their blocks | The beam search alone is 51,659 cells at 32 survivors, and the rest of cgn_spad is 41,156 cells at 16 banks, mostly bank write multiplexers and bank selects that halve at 8. |
 | `CGN_BLOCKS`, `CGN_BLOCK_DIR` | set by syn.mk from `PNR_BLOCKS_<unit>` | rest of a unit | They add each block's LEF, WC and BC Liberty models and GDS to the run and make the blocks `SYNTH_BLACKBOXES`. |
 | `SYNTH_SCRIPT` | syn/synth_blocks.tcl when `CGN_BLOCKS` is set | rest of a unit | It strips the RTL parameters from block instances after the stock script, because the OpenROAD netlist reader rejects parameters on cell instances. |
 | `CGN_BLOCK_OF` | the owning unit, set by syn.mk | blocks | It switches on the block values of `MAX_ROUTING_LAYER`, `MACRO_PLACE_HALO` and the pdn.tcl grid. |
