@@ -79,9 +79,6 @@ foreach inst [$block getInsts] {
 }
 set num_flops [llength [all_registers -cells]]
 
-# The reset net is unbuffered until placement, so paths from rst_ni are
-# reported apart from the data paths. The false path below is set in this
-# report only, never in the constraints.
 set data_ends [concat [all_registers -data_pins] [all_outputs]]
 foreach inst [$block getInsts] {
   if { [[$inst getMaster] isBlock] } {
@@ -91,6 +88,14 @@ foreach inst [$block getInsts] {
   }
 }
 set reset_ports [get_ports -quiet rst_ni]
+
+# The data pins include the asynchronous set and clear pins, so the data
+# figures take the clock groups only and leave recovery and removal to the
+# asynchronous group
+set clock_groups {}
+foreach clock [all_clocks] {
+  lappend clock_groups [get_full_name $clock]
+}
 
 # Internal paths start at a register or macro clock pin
 set internal_starts [all_registers -clock_pins]
@@ -110,28 +115,57 @@ puts $fh [format "%-22s %d" "Registers" $num_flops]
 puts $fh [format "%-22s %d" "Macros" $num_macros]
 puts $fh [format "%-22s %.1f um2" "Cell area" [expr { $area - $macro_area }]]
 puts $fh [format "%-22s %.1f um2" "Macro area" $macro_area]
+puts $fh [format "%-22s %s" "Reset port" [expr { [llength $reset_ports] > 0 ? "rst_ni" : "none" }]]
 
+# Nets of two or more pins without a wire, as design_is_routed counts them
+if { $stage == "5_route" || $stage == "6_final" } {
+  set signal_nets 0
+  set unrouted_nets 0
+  foreach net [$block getNets] {
+    if { [$net isSpecial] || [$net getBTermCount] + [llength [$net getITerms]] < 2 } {
+      continue
+    }
+    incr signal_nets
+    if { [$net getWire] == "NULL" && ![$net isConnectedByAbutment] } {
+      incr unrouted_nets
+    }
+  }
+  puts $fh [format "%-22s %d" "Signal nets" $signal_nets]
+  puts $fh [format "%-22s %d" "Unrouted nets" $unrouted_nets]
+}
+
+# Recovery and removal at the asynchronous set and clear pins. In the synthesis
+# and floorplan reports the clocks are ideal and the reset net is unbuffered, so
+# these two figures are checked only from 4_cts on.
 set lines {}
 foreach name $::env(CORNERS) {
-  if { [llength $reset_ports] > 0 } {
-    dict lappend lines $name [describe_path "  Setup, from rst_ni" \
-      [find_timing_paths -path_delay max -corner $name -from $reset_ports -group_path_count 1]]
-  }
+  dict lappend lines $name [describe_path "  Recovery" \
+    [find_timing_paths -path_delay max -corner $name -path_group asynchronous -group_path_count 1]]
+  dict lappend lines $name [describe_path "  Removal" \
+    [find_timing_paths -path_delay min -corner $name -path_group asynchronous -group_path_count 1]]
 }
-if { [llength $reset_ports] > 0 } {
+
+# Before clock tree synthesis the unbuffered reset net would set the data
+# figures, so paths from rst_ni are cut there, in this report only and never in
+# the constraints. From 4_cts on they stay, because rst_ni can also reach data
+# pins, such as the reset pins of a block.
+if { [llength $reset_ports] > 0 && $stage_number < 4 } {
   set_false_path -from $reset_ports
 }
+
 foreach name $::env(CORNERS) {
   dict lappend lines $name [describe_path "  Setup, data" \
-    [find_timing_paths -path_delay max -corner $name -to $data_ends -group_path_count 1]]
-  dict lappend lines $name [describe_path "  Setup, internal" \
-    [find_timing_paths -path_delay max -corner $name -from $internal_starts -to $data_ends \
+    [find_timing_paths -path_delay max -corner $name -path_group $clock_groups -to $data_ends \
       -group_path_count 1]]
+  dict lappend lines $name [describe_path "  Setup, internal" \
+    [find_timing_paths -path_delay max -corner $name -path_group $clock_groups -from $internal_starts \
+      -to $data_ends -group_path_count 1]]
   dict lappend lines $name [describe_path "  Hold, data" \
-    [find_timing_paths -path_delay min -corner $name -to $data_ends -group_path_count 1]]
+    [find_timing_paths -path_delay min -corner $name -path_group $clock_groups -to $data_ends \
+      -group_path_count 1]]
   dict lappend lines $name [format "%-22s %d" "  Setup, failing ends" \
-    [llength [find_timing_paths -path_delay max -corner $name -to $data_ends -slack_max 0 \
-      -endpoint_path_count 1 -group_path_count 100000]]]
+    [llength [find_timing_paths -path_delay max -corner $name -path_group $clock_groups -to $data_ends \
+      -slack_max 0 -endpoint_path_count 1 -group_path_count 100000]]]
 }
 
 # Clock arrival at register and macro clock pins, late arrival of the rising
@@ -179,10 +213,12 @@ if { $stage_number >= 4 } {
 }
 
 # Full worst paths beside the summary
-report_checks -path_delay max -corner WC -to $data_ends -group_path_count 5 -fields {fanout cap slew} \
-  > [file rootname $out_file]_setup_wc.txt
-report_checks -path_delay min -corner BC -to $data_ends -group_path_count 5 \
+report_checks -path_delay max -corner WC -path_group $clock_groups -to $data_ends -group_path_count 5 \
+  -fields {fanout cap slew} > [file rootname $out_file]_setup_wc.txt
+report_checks -path_delay min -corner BC -path_group $clock_groups -to $data_ends -group_path_count 5 \
   > [file rootname $out_file]_hold_bc.txt
+report_checks -path_delay min_max -path_group asynchronous -group_path_count 5 \
+  > [file rootname $out_file]_reset.txt
 
 # Before placement the data nets are unbuffered too. The loaded copy is
 # buffered and resized without wires, never written back, so that logic depth
@@ -191,7 +227,8 @@ if { $stage_number < 3 } {
   repair_design
   foreach name $::env(CORNERS) {
     dict lappend lines $name [describe_path "  Setup, buffered" \
-      [find_timing_paths -path_delay max -corner $name -to $data_ends -group_path_count 1]]
+      [find_timing_paths -path_delay max -corner $name -path_group $clock_groups -to $data_ends \
+        -group_path_count 1]]
   }
 }
 

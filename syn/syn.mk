@@ -27,23 +27,45 @@ ORFS = nice -n 10 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_C
 # Reports
 # -----------------------------------------------------------------------------
 # Summary of every stage a run has reached (synthesis, floorplan, clock tree,
-# global route, route), then the checked digest of flow_report.py. A report
-# newer than its stage is kept.
-define syn_report
-	@set -e; results=$(2)/results/asap7/$(1)/base; \
-	for stage in 1_synth 2_floorplan 4_cts 5_1_grt 5_route 6_final; do \
-	  [ -f $$results/$$stage.odb ] || continue; \
-	  [ $$stage != 5_route ] || [ ! -f $$results/6_final.odb ] || continue; \
-	  [ ! $(2)/$(1)_$$stage.rpt -nt $$results/$$stage.odb ] || continue; \
+# global route, route), then the checked digest of flow_report.py. A report is
+# kept while it is newer than its stage and than report.tcl and holds every
+# line flow_report.py needs.
+SYN_FLOW_STAGES := 1_synth 2_floorplan 3_place 4_cts 5_1_grt 5_route 6_final
+
+# Arguments: unit, run folder, flow variables, and the stop stage, after which
+# any stage is left alone (every stage when none is given)
+define syn_stage_reports
+	@set -e; results=$(2)/results/asap7/$(1)/base; stopped=; \
+	for stage in $(SYN_FLOW_STAGES); do \
+	  [ -z "$$stopped" ] || break; \
+	  [ $$stage != "$(4)" ] || stopped=1; \
+	  report=$(2)/$(1)_$$stage.rpt; \
+	  [ $$stage != 3_place ] && [ -f $$results/$$stage.odb ] || continue; \
+	  [ $$stage != 5_route ] || [ -n "$$stopped" ] || [ ! -f $$results/6_final.odb ] || continue; \
+	  if [ $$report -nt $$results/$$stage.odb ] && [ ! $(SYN_REPORT) -nt $$report ] \
+	    && $(PYTHON) syn/flow_report.py --summary $$report > /dev/null 2>&1; then continue; fi; \
 	  $(ORFS) UNIT=$(1) WORK_HOME=$(2) $(3) run RUN_SCRIPT=$(SYN_REPORT) \
-	    CGN_STAGE=$$stage CGN_REPORT=$(2)/$(1)_$$stage.rpt > $(2)/report_$$stage.log 2>&1 \
-	    || { tail -20 $(2)/report_$$stage.log; rm -f $(2)/$(1)_$$stage.rpt; exit 1; }; \
+	    CGN_STAGE=$$stage CGN_REPORT=$$report > $(2)/report_$$stage.log 2>&1 \
+	    || { tail -20 $(2)/report_$$stage.log; rm -f $$report; exit 1; }; \
 	done
-	@$(PYTHON) syn/flow_report.py $(2)
 endef
 
+# Arguments as above, then the options of flow_report.py. A layout (--layout)
+# is judged on timing from clock tree synthesis on, routing and DRC, and a
+# synthesis run only on complete reports.
+define syn_report
+	$(call syn_stage_reports,$(1),$(2),$(3),$(4))
+	@$(PYTHON) syn/flow_report.py $(5) $(if $(4),--stop $(4)) $(2)
+endef
+
+# SYN_RUN_CHECK is layout or synthesis
+SYN_RUN_CHECK ?= layout
+SYN_RUN_STOP  ?=
+
 syn-report:
-	$(call syn_report,$(SYN_RUN_UNIT),$(SYN_RUN_DIR),$(SYN_RUN_ARGS))
+	@[ "$(SYN_RUN_CHECK)" = layout ] || [ "$(SYN_RUN_CHECK)" = synthesis ] \
+	  || { echo "SYN_RUN_CHECK must be layout or synthesis"; exit 1; }
+	$(call syn_report,$(SYN_RUN_UNIT),$(SYN_RUN_DIR),$(SYN_RUN_ARGS),$(SYN_RUN_STOP),$(if $(filter layout,$(SYN_RUN_CHECK)),--layout))
 
 # -----------------------------------------------------------------------------
 # Full-size synthesis and timing
@@ -143,15 +165,35 @@ PNR_ARGS      := $(if $(PNR_BLOCKS),CGN_BLOCKS="$(PNR_BLOCKS)" CGN_BLOCK_DIR=$(P
                  $(if $(PNR_OWNER),CGN_BLOCK_OF=$(PNR_OWNER)) \
                  $(addprefix CGN_LAYOUT=,$(PNR_LAYOUT_$(or $(PNR_OWNER),$(UNIT))))
 
+# Last flow stage of each PNR_STAGE. The verdict leaves out any later stage
+# that an earlier run left behind, so only a finish run can pass.
+PNR_STOP_synth     := 1_synth
+PNR_STOP_floorplan := 2_floorplan
+PNR_STOP_place     := 3_place
+PNR_STOP_cts       := 4_cts
+PNR_STOP_grt       := 5_1_grt
+PNR_STOP_route     := 5_route
+PNR_STOP_finish    := 6_final
+
+# Flow variables of a block run
+pnr_block_args = CGN_BLOCK_OF=$(PNR_OWNER_$(1)) $(addprefix CGN_LAYOUT=,$(PNR_LAYOUT_$(PNR_OWNER_$(1))))
+
+# A unit in parts passes only with every block passing, so the blocks' runs
+# are judged again beside its own
+PNR_VERDICT := --layout $(foreach block,$(PNR_BLOCKS),--block $(SYN_BUILD)/pnr/$(block))
+
 pnr: $(addprefix pnr-block-,$(PNR_BLOCKS))
+	@[ -n "$(PNR_STOP_$(PNR_STAGE))" ] \
+	  || { echo "PNR_STAGE must be synth, floorplan, place, cts, grt, route or finish"; exit 1; }
 	@mkdir -p $(SYN_BUILD)/pnr/$(UNIT)
 	@echo "== pnr $(UNIT) to $(PNR_STAGE) (place-and-route configuration)"
 	@$(ORFS) UNIT=$(UNIT) WORK_HOME=$(SYN_BUILD)/pnr/$(UNIT) $(PNR_ARGS) $(PNR_STAGE) \
 	  > $(SYN_BUILD)/pnr/$(UNIT)/flow.log 2>&1 || { tail -30 $(SYN_BUILD)/pnr/$(UNIT)/flow.log; exit 1; }
-	$(call syn_report,$(UNIT),$(SYN_BUILD)/pnr/$(UNIT),$(PNR_ARGS))
+	$(call syn_report,$(UNIT),$(SYN_BUILD)/pnr/$(UNIT),$(PNR_ARGS),$(PNR_STOP_$(PNR_STAGE)),$(PNR_VERDICT))
 
 # The abstract is written again whenever its source stage is newer or another
 # stage is asked for. A floorplan has no pins placed, so place is the earliest.
+# A kept block gets its reports refreshed, and is judged with the unit.
 $(addprefix pnr-block-,$(PNR_BLOCKS)): pnr-block-%:
 	@[ -n "$(PNR_ABSTRACT_$(PNR_BLOCK_STAGE))" ] \
 	  || { echo "PNR_BLOCK_STAGE must be place, cts, route or finish"; exit 1; }
@@ -160,12 +202,12 @@ $(addprefix pnr-block-,$(PNR_BLOCKS)): pnr-block-%:
 	  $(MAKE) --no-print-directory pnr UNIT=$* PNR_STAGE=$(PNR_BLOCK_STAGE); \
 	elif [ -f $$stage ]; then echo "== $* kept at $(PNR_ABSTRACT_$(PNR_BLOCK_STAGE))"; \
 	else echo "$$stage is missing and PNR_BLOCK_KEEP is set"; exit 1; fi
+	$(if $(filter 1,$(PNR_BLOCK_KEEP)),$(call syn_stage_reports,$*,$(SYN_BUILD)/pnr/$*,$(call pnr_block_args,$*)))
 	@set -e; run=$(SYN_BUILD)/pnr/$*; results=$$run/results/asap7/$*/base; \
 	stem=$(PNR_ABSTRACT_$(PNR_BLOCK_STAGE)); \
 	if [ ! $$results/$*.lef -nt $$results/$$stem.odb ] || [ "$$(cat $$run/abstract.stage 2>/dev/null)" != $$stem ]; then \
 	  echo "== abstract of $* from $$stem"; \
-	  $(ORFS) UNIT=$* WORK_HOME=$$run CGN_BLOCK_OF=$(PNR_OWNER_$*) \
-	    $(addprefix CGN_LAYOUT=,$(PNR_LAYOUT_$(PNR_OWNER_$*))) ABSTRACT_SOURCE=$$stem \
+	  $(ORFS) UNIT=$* WORK_HOME=$$run $(call pnr_block_args,$*) ABSTRACT_SOURCE=$$stem \
 	    do-generate_abstract > $$run/abstract.log 2>&1 || { tail -30 $$run/abstract.log; exit 1; }; \
 	  echo $$stem > $$run/abstract.stage; \
 	fi; \
