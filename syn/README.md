@@ -12,14 +12,14 @@ The top Makefile includes syn/syn.mk and syn/gate.mk, which provide the targets 
 
 | Target | Variables | Result | Results under |
 |---|---|---|---|
-| `make pnr` | `UNIT` (default cgn_regs), `PNR_STAGE` (default finish), `PNR_BLOCK_STAGE` (default finish), `PNR_BLOCK_KEEP` (default 0), `NUM_CORES` | Flow run of one unit to the given stage, its blocks first (section 2), then the reports of section 3 | $(BUILD)/pnr/<unit>/ |
+| `make pnr` | `UNIT` (default cgn_regs), `PNR_STAGE` (default finish), `PNR_BLOCK_STAGE` (default finish), `PNR_BLOCK_KEEP` (default 0), `NUM_CORES` | Flow run of one unit to the given stage, its blocks first (section 2), then the reports and verdict of section 3 | $(BUILD)/pnr/<unit>/ |
 | `make synth` | `SYN_UNITS` (default every unit) | Synthesis of each unit at the default configuration, then one table in summary.md | $(BUILD)/syn/<design>/, $(BUILD)/syn/summary.md |
 | `make synth-<unit>` | none | Synthesis and reports of one unit at the default configuration | $(BUILD)/syn/<unit>/ |
-| `make syn-report` | `SYN_RUN_UNIT`, `SYN_RUN_DIR`, `SYN_RUN_ARGS` | Reports of an existing run directory | beside the run |
+| `make syn-report` | `SYN_RUN_UNIT`, `SYN_RUN_DIR`, `SYN_RUN_ARGS`, `SYN_RUN_CHECK` (default layout), `SYN_RUN_STOP` | Reports and verdict of an existing run directory (section 3) | beside the run |
 | `make syn-ramcheck` | none | Macro-mapped RAM wrappers against flop models in Verilator | $(BUILD)/syn/ramcheck/ |
 | `make gate-netlist`, `gate-cells`, `gate-smoke`, `gate-xcheck` | section 5 | Gate-level runs of cgn_top_pnr | $(BUILD)/gate/ |
 
-`PNR_STAGE` takes any flow target, for example synth, floorplan, place, cts, grt, route or finish. `NUM_CORES` defaults to the number of processors and should be lowered on the shared machine. Every flow run is started under `nice -n 10`, and `make synth` runs its designs one at a time.
+`PNR_STAGE` takes synth, floorplan, place, cts, grt, route or finish, and only finish can pass. `NUM_CORES` defaults to the number of processors and should be lowered on the shared machine. Every flow run is started under `nice -n 10`, and `make synth` runs its designs one at a time.
 
 At full size cgn_mxu and cgn_vpu are too large to flatten in one synthesis run. `make synth-cgn_mxu` first synthesizes cgn_mxu_row alone, takes it to floorplan and writes its abstract (`generate_abstract` from 2_floorplan), and then synthesizes the rest of cgn_mxu with its 64 rows as black-box macros. `make synth-cgn_vpu` does the same with cgn_vpu_lane and cgn_vpu_dw_lane, whose abstracts are gathered in $(BUILD)/syn/cgn_vpu_blocks. These abstracts have no pin shapes and serve timing only, and the cells of the whole unit are 64 times those of each block plus those of the rest. The latest `make synth` of cgn_regs and cgn_cmd, with the checks that keep areas below 2^40, gave 5,306 cells at +667 ps and 26,867 cells at +320 ps of WC setup slack.
 
@@ -73,20 +73,39 @@ constraints.sdc holds no timing exceptions. Its settings are given in the table 
 | Drive and load | `BUFx2_ASAP7_75t_R` on `all_inputs -no_clocks`, 2 fF on `all_outputs` | The delays, drive and load apply to every port but `clk_i`, `rst_ni` included. |
 | Hold margin | 30 ps (`HOLD_SLACK_MARGIN`, config.mk) | See section 2. |
 
-Each run is reported stage by stage. report.tcl loads the 1_synth, 2_floorplan, 4_cts, 5_1_grt and 6_final databases (5_route when the run stopped there) and writes <unit>_<stage>.rpt beside the run, with the five worst WC setup and BC hold paths in two more files. Parasitics are estimated from placement from stage 3 on and read from SPEF at 6_final, and clocks are propagated from clock tree synthesis on. Each summary gives standard cells, registers, macros, cell area and macro area (tap, filler and decap cells excluded) and the fields of the table below per corner.
+Each run is reported stage by stage. report.tcl loads the 1_synth, 2_floorplan, 4_cts, 5_1_grt and 6_final databases (5_route when the run stopped there) and writes <unit>_<stage>.rpt beside the run, with the five worst WC setup paths, BC hold paths and reset paths in three more files. Parasitics are estimated from placement from stage 3 on and read from SPEF at 6_final, and clocks are propagated from clock tree synthesis on. Each summary gives standard cells, registers, macros, cell area and macro area (tap, filler and decap cells excluded), the reset port (rst_ni or none), and at 5_route and 6_final the signal nets and the unrouted nets, which are nets of two or more pins without a wire as `design_is_routed` counts them. The fields of the table below are given per corner.
 
 | Field | Meaning |
 |---|---|
-| Setup, from rst_ni | Worst path from the reset input, mostly recovery at asynchronous pins |
-| Setup, data | Worst path to a register, macro input or output, reset excluded |
+| Recovery | Worst recovery check at an asynchronous set or clear pin (path group `asynchronous`) |
+| Removal | Worst removal check at the same pins |
+| Setup, data | Worst path of the clock group to a register, macro input or output |
 | Setup, internal | As above, starting at a register or macro clock pin |
-| Hold, data | Worst hold path, reset excluded |
+| Hold, data | Worst hold path of the clock group to the same ends |
 | Setup, failing ends | Data endpoints with negative setup slack |
 | Setup, buffered | Setup, data after `repair_design` on the report's own copy, synthesis and floorplan only |
 | Clock, registers | Range of clock arrival at register clock pins, from clock tree synthesis on |
 | Clock, macros | As above at macro clock pins, without the insertion delay inside the macro |
 
-syn/flow_report.py then reads synth_stat.txt, every stage summary and, after routing, 5_route_drc.rpt, and prints one line per stage with cells, flops, macros, area, DRC count and setup and hold slack at WC and BC. It fails on a missing report, header, corner or field and on any line it cannot parse. `make synth` uses its `--table` option.
+The register data pins that OpenSTA returns include the asynchronous set and clear pins, so the data fields take the clock group only and leave those pins to recovery and removal. In the synthesis and floorplan reports the reset net is unbuffered and the clocks are ideal. There, paths from rst_ni are cut from the data fields by a false path set in the report only, and recovery and removal are reported but not checked. From clock tree synthesis on, a path from rst_ni through logic to a data pin, an output or a block's reset pin counts as a data path.
+
+A summary is written again when it is missing, older than its stage database or than report.tcl, or lacks a line that flow_report.py needs. `make syn-report SYN_RUN_UNIT=<unit> SYN_RUN_DIR=<run folder>` therefore renews the reports of an existing run and judges it, as a layout unless `SYN_RUN_CHECK=synthesis` is given. `SYN_RUN_STOP` names the last stage to judge.
+
+syn/flow_report.py then reads synth_stat.txt, every stage summary and, after routing, 5_route_drc.rpt. It prints one table row per stage with cells, flops, macros, area, setup, hold, recovery and removal slack at WC and BC and, after routing, the DRC count and unrouted nets, followed by the buffered slack and clock arrival of each stage. For a layout (`make pnr`) it then prints one line for each failure of the table below and a verdict line, and fails if there is any.
+
+| Failure | Reason printed |
+|---|---|
+| The run stopped before 6_final, or `PNR_STAGE` is not finish | did not reach 6_final, stopped at 5_1_grt |
+| Negative setup or hold slack of the data fields at WC or BC | hold slack -40.0 ps at BC in 6_final, with the path |
+| Negative recovery or removal slack at WC or BC | removal slack -3.1 ps at WC in 6_final, with the path |
+| No data path, or no recovery or removal path in a unit with rst_ni | no recovery path at WC in 6_final |
+| A violation in 5_route_drc.rpt | DRC violations in 5_route_drc.rpt: 12 |
+| An unrouted net at 5_route or 6_final | unrouted nets in 6_final: 2 |
+| A missing synthesis result, report, header, corner or field, or an unparsed line | the file and line |
+
+Slack is checked at the last stage the run reached, from 4_cts on, and a slack of exactly 0 passes. A slack printed as -0.0 was negative before rounding and fails. Stages beyond `PNR_STAGE` that an earlier run left behind are not counted, so `PNR_STAGE=grt` on finished results fails. A block of a unit in parts is judged the same way in its nested `make pnr UNIT=<block>`, which stops the unit on a failure. The unit's verdict judges every block run again, also with `PNR_BLOCK_KEEP=1`, whose blocks get their reports renewed, so blocks kept at place, cts or route fail the unit.
+
+`make synth` and `make synth-<unit>` make no layout checks. Slack before placement has ideal clocks and unbuffered nets and serves the sizing of the units, so it is printed and not checked. These targets fail only on a missing or unparsed report, and otherwise end with `synthesis reports complete, slack not checked`. `make synth` uses the `--table` option.
 
 ## 4 Results
 
@@ -94,7 +113,7 @@ The table below gives the latest layout result of every unit and block at the pl
 
 | Unit or block | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Stage reached | RTL commit | Make command |
 |---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|---|
-| cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +842 | +25 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_regs NUM_CORES=1` |
+| cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +817 | +25 | 0 | Passed | ace9b86, present | `make pnr UNIT=cgn_regs NUM_CORES=1` |
 | cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | Passed | 67be77b, present | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
 | cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_trace NUM_CORES=4` |
 | cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | Passed | 70783fc, present | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
@@ -117,7 +136,16 @@ The table below gives the latest layout result of every unit and block at the pl
 | cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` |
 | cgn_sig, whole | 51,328 at floorplan | 6,390.8 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig PNR_BLOCKS_cgn_sig= PNR_STAGE=floorplan NUM_CORES=1` |
 
-Between each "present" commit and now the synthesized RTL of that unit changed only in assertions, in comments, in constants that no logic reads and in the way cgn_pkg derives the layout configurations, with the same values. cgn_trace also had one expression of the logit bank release rewritten with the same terms after 7bf8840, and was not routed again. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The routes of cgn_trace and cgn_regs on 7bf8840 took 67 and 23 minutes and peaked at 22.1 and 2.4 GB, both in detailed routing, so cgn_trace must be routed alone. cgn_cmd and cgn_seq were routed in 32 and 38 minutes with peaks of 10.3 and 10.7 GB, and cgn_sig in parts in 62 minutes with a peak of 11.6 GB.
+Between each "present" commit and now the synthesized RTL of that unit changed only in assertions, in comments, in constants that no logic reads and in the way cgn_pkg derives the layout configurations, with the same values. cgn_trace also had one expression of the logit bank release rewritten with the same terms after 7bf8840, and was not routed again. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The route of cgn_trace on 7bf8840 took 67 minutes and peaked at 22.1 GB in detailed routing, so cgn_trace must be routed alone. The route of cgn_regs on ace9b86 took 23 minutes on one thread and peaked at 2.5 GB in detailed routing. cgn_cmd and cgn_seq were routed in 32 and 38 minutes with peaks of 10.3 and 10.7 GB, and cgn_sig in parts in 62 minutes with a peak of 11.6 GB.
+
+cgn_regs is the only row judged by the verdict of section 3, and it passes. Its BC setup figure is set by a path from rst_ni through logic to `reg_rsp_o[35]`. Its reset figures at 6_final are given in the following table.
+
+| Corner | Recovery (ps) | Worst recovery end | Removal (ps) | Worst removal end |
+|---|---:|---|---:|---|
+| WC | +1,303 | `counters_q[241]` | +82 | `sq_size_o[10]` |
+| BC | +1,511 | `counters_q[162]` | +36 | `sq_size_o[10]` |
+
+The worst paths run from rst_ni through four to six buffers, hold buffers of the flow among them. BC removal ended clock tree synthesis at +31 ps, just above the 30 ps hold margin.
 
 cgn_dma passes in parts. Its blocks were routed side by side in 61 and 28 minutes, and the rest took 67 minutes on seven threads, of which the detailed route took 31 minutes and peaked at 22.5 GB, so the rest of cgn_dma must be routed alone. Its violations fell from 8,100 after the first iteration to 370 after the third and to none in the stubborn-tile iterations. Its routed BC hold ends at +17 ps, inside the 30 ps margin.
 
@@ -152,6 +180,7 @@ The latest runs, on the RTL of 86cbd2a with NUM_CORES=1, JOBS=1 and the 7 GB cap
 
 Release 1.0 is not declared, because not every unit has passed `make pnr`. The open points are listed below.
 
+- The rows of section 4 other than cgn_regs come from reports without recovery, removal, unrouted nets or the stage reached, whose data fields left out every path from rst_ni. They count as passes only once `make syn-report` has judged them.
 - cgn_top has not been laid out as a whole, and cgn_sig, cgn_spad and cgn_dma are the only units in parts that have passed.
 - The rest of cgn_mxu fails hold at BC by 65 ps after global routing on a stage of the array's input skew chains, with 2,007 hold buffers from clock tree synthesis and 1,531 from global routing (86cbd2a). The register clock spans about 300 ps along the column of rows, and a skew chain stage launches about 49 ps after its clock at BC against 11 ps of hold time, 25 ps of uncertainty and the 30 ps margin. On the earlier floorplan (0426c58) the same chains took 9,474 hold buffers at clock tree synthesis.
 - In the rest of cgn_mxu the block clock pin of the fourth accumulator group is reached at 1,147 ps at BC, later than the registers around it, and hold repair stopped at -87.6 ps on its reset input. A clock tree that taps the column at every row, or a shorter column of wider rows, would be needed.
