@@ -213,6 +213,9 @@ Test                    Build            Scope
                                          their causes, with model load beats spaced by the DRAM model
 ``int8_hold``           small            INT8 input written while a later chunk's held sample data, released,
                                          fills the normalizer's scratchpad port beside the MaxLayers program
+``erase_window``        small            Model load reads after the answer of an ERASE that aborts a LOAD or a
+                                         VERIFY, with a read held at AR past the answer, released before it or
+                                         in its cycle, and never held
 ======================  ===============  ======================================================================
 
 The ``random`` and ``slot_churn`` tests run on seeds 1, 2 and 3, the others on seed 1. Their stimulus comes from
@@ -684,6 +687,21 @@ Test                  Stimulus and expected result
                       Every chunk must complete OK and match the model, no held burst may return before its
                       release, and the first held burst of every trial must return before the end of the timed
                       normalization. ``cp_top_sig_handoff_stalled`` is hit here.
+``erase_window``      Slot 1 holds kind 0. Its LOAD is aborted by ERASE in six trials and its VERIFY in three.
+                      In the held trials the DRAM model answers at a fixed latency of 40 cycles and takes only
+                      the run's first read address, so the next model load burst waits at AR. The ERASE is
+                      written 20 to 60 cycles later, which leaves the DMA time to take the request after it.
+                      AR then opens 50 to 60 cycles after the answer (four trials), in the cycle after the
+                      ERASE write, before the answer (one), or in the answer cycle (two). In the other two
+                      trials ready is drawn at random, latencies are 100 to 300 cycles and the ERASE is written
+                      up to 12 cycles after the first model load address is taken. The ERASE must be answered
+                      OK and the slot must read EMPTY at once, with load result 1 while a read is still held.
+                      Once the run has ended the load result must read 6 (ABORTED) and SLOT_DONE and SLOT_EMPTY
+                      must be set. From the answer on at most two model load reads may be taken and at most one
+                      of them may raise ARVALID after the answer cycle, and a read held at AR across the answer
+                      must be counted. A LOAD offered while the aborted VERIFY drains must be answered BUSY.
+                      After each trial a LOAD of the slot must end OK. Last, the slot is verified, activated and
+                      runs a chunk that must match the model. ``cp_top_abort_two_reads`` is hit here.
 ====================  ==========================================================================================
 
 The stress tests add the checks of the following table to the scoreboard. A completion event is taken to follow its
@@ -709,11 +727,17 @@ Status counters        CPL_OK to CPL_DESC lie between the completions whose writ
                        before the read returned.
 =====================  ==========================================================================================
 
-In every test the DRAM model also watches the register port for slot commands. Once a read of SLOT_CMD_RESULT shows
-an ERASE done on the slot whose LOAD or VERIFY was accepted last, no model load read (ID 4) may raise ARVALID until
-another LOAD or VERIFY is accepted or the block is reset. Reads that start between the write of a later LOAD or
-VERIFY and its result count only if that command is refused. A LOAD or VERIFY whose result is never read ends the
-watch, because it may still be running.
+In every test the DRAM model also watches the register port for slot commands. An ERASE of the slot whose LOAD or
+VERIFY was accepted last opens a window at its answer. That is cycle C + 2 after the AW and W handshake in C, the
+first cycle in which SLOT_CMD_RESULT shows the result OK (Interface Specification, section 4.4). The B handshake is
+not used, because BVALID rises before the result is shown and a host can hold BREADY past C + 2. From the answer
+until another LOAD or VERIFY is accepted or the block is reset, at most two model load reads (ID 4) may take their AR
+handshake, and at most one of them may raise ARVALID after the answer cycle. A read beyond either bound is an AXI
+rule violation that names the read, its ARVALID and handshake cycles, and the write and answer cycles of the ERASE.
+A later LOAD or VERIFY is accepted only once the aborted one has ended, and its own reads raise ARVALID after its
+write. Reads raised after that write are therefore held and count only if the command is refused. A LOAD or VERIFY
+whose result is never read ends the watch, because it may still be running. Each test prints the windows watched
+and the largest counts of one window.
 
 Every top-level test, on both builds, also runs the check of the following table beside the scoreboard, and prints
 the chunks and logits it compared in one ``logit check`` line before its result line.
@@ -1068,6 +1092,13 @@ busy. On seed 1 the point counted 7 of the 33 hand-offs, one in each trial with 
 5,120 before the end). The ``sig`` unit testbench checks the same hand-off rule with the scratchpad model holding
 its port off, and fails when no hand-off follows a held-off INT8 write.
 
+``cp_top_abort_two_reads`` is built from the ports of cgn_top and its load_busy signal. The bind file takes the
+running LOAD or VERIFY to be the last one written while load_busy was low. One written while it is high leaves the
+slot unknown, because it is BUSY unless the run ends in that cycle. An ERASE of the running slot written in cycle C
+starts a count of the AR handshakes with ID 4 from C + 2, which the next LOAD or VERIFY write ends, and the point is
+hit at the second handshake. In ``erase_window`` on seed 1 it counted 5 of the 6 trials in which the DRAM model took
+two reads after the answer. The sixth is the VERIFY trial whose LOAD, offered while the VERIFY drains, ends the count.
+
 The saturating arms of ``sat8`` and ``sat16`` and the zero-shift arm of ``round_const`` in cgn_vpu_lane return from
 inside a function, and Verilator 5.052 folds their line counters away in every lane, so these lines fall under the
 uncounted exclusion and line coverage cannot show whether a test reaches them. The cover points of the following
@@ -1225,6 +1256,8 @@ VERIFY ends CRC                                      ``mtab``, ``slot_churn``   
 VERIFY ends PROGRAM                                  ``mtab``, ``slot_churn``     ``cp_mtab_verify_program``
 ERASE during LOAD or VERIFY aborts it                ``mtab``, ``slot_churn``     ``cp_mtab_erase_while_loading``,
                                                                                   ``cp_mtab_erase_aborts``
+At most two load reads taken after the ERASE         ``erase_window``, every      ``cp_top_abort_two_reads``
+answer, at most one raised after it                  test (DRAM model)
 RETIRE waits for references                          ``mtab``, ``retire_busy``    ``cp_mtab_retire_with_refs``
 SLOT_EMPTY raised                                    ``mtab``                     ``cp_mtab_slot_empty_event``
 Reference taken and released in one cycle            ``mtab``                     ``cp_mtab_acquire_release``
@@ -1813,8 +1846,8 @@ VERIFY refused after a failed LOAD                            7.1        ``slot_
 A failed VERIFY can be repeated                               7.1        ``slot_matrix``, ``err_matrix``         yes
 VERIFY clears verified, a failed VERIFY leaves it clear       7.1        ``reverify``, ``slot_cmds``             traced
 ERASE of a running LOAD or VERIFY, BUSY until ABORTED         7.1        ``slot_matrix``, ``axi_stress``         yes
-Aborted LOAD or VERIFY reads one burst at most, none stale    7.1        ``abort_reload``, every test (DRAM      added
-                                                                         model)
+At most two load reads after an ERASE answer, one raised      7.1        ``abort_reload``, ``erase_window``,     added
+                                                                         every test (DRAM model)
 RETIRE gives EMPTY when the references reach zero             7.1        ``retire_busy``, ``retire_queued``      yes
 References count to RobDepth, each released by its response   4.2, 7.1   ``refs_full``                           traced
 VERIFY rules, PROGRAM ahead of CRC                            7.3        ``mtab``, ``dw_stride_reject``          yes

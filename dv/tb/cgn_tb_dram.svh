@@ -30,6 +30,10 @@ class cgn_tb_dram;
   localparam int unsigned MaxWrites = 8;
   localparam int unsigned NumIds = 16;
 
+  // Model load reads allowed from the answer of an ERASE, and of them raised after its cycle
+  localparam int unsigned AbortTakenMax = 2;
+  localparam int unsigned AbortRaisedMax = 1;
+
   typedef struct {
     longint unsigned lo;
     longint unsigned hi;
@@ -159,9 +163,14 @@ class cgn_tb_dram;
   longint unsigned b_hold_until    [NumIds];
   longint unsigned r_hold_until    [NumIds];
 
-  // AR gate for directed tests: while set, ARREADY is high only for ar_allow more addresses
+  // AR gate for directed tests: while set, ARREADY is high only for ar_allow more addresses. With
+  // ar_release_armed the gate opens ar_release_offset cycles after the answer of the next watched
+  // ERASE (before it when negative), and ar_released_at takes the first cycle of ARREADY high.
   bit              ar_gate;
   int unsigned     ar_allow;
+  bit              ar_release_armed;
+  int              ar_release_offset;
+  longint unsigned ar_released_at;
   bit              aw_hold;
   int unsigned     aw_gap;
   longint unsigned aw_open_at;
@@ -179,28 +188,39 @@ class cgn_tb_dram;
     logic [31:0]     addr;
     logic [31:0]     data;
     bit              slot_cmd;
+    bit              opened;
     longint unsigned taken;
   } lite_wr_t;
 
-  logic            [31:0] lite_aw_q     [$];
-  logic            [31:0] lite_w_q      [$];
-  logic            [ 3:0] lite_strb_q   [$];
-  lite_wr_t               lite_taken_q  [$];
-  logic            [31:0] lite_ar_q     [$];
-  longint unsigned        lite_ar_cycle [$];
+  logic            [31:0] lite_aw_q         [$];
+  logic            [31:0] lite_w_q          [$];
+  logic            [ 3:0] lite_strb_q       [$];
+  lite_wr_t               lite_taken_q      [$];
+  logic            [31:0] lite_ar_q         [$];
+  longint unsigned        lite_ar_cycle     [$];
   bit                     cmd_pending;
   cgn_slot_cmd_e          cmd_op;
   int unsigned            cmd_slot;
   longint unsigned        cmd_answer_after;
   int                     load_slot;
+
+  // Window of the ERASE watched last: its write and answer cycles, and the model load reads taken
+  // from the answer on, of which abort_raised raised ARVALID after the answer cycle
   bit                     abort_open;
-  bit                     abort_held;
-  longint unsigned        abort_cycle;
+  longint unsigned        abort_write;
+  longint unsigned        abort_answer;
   int unsigned            abort_slot;
-  ax_rec_t                abort_held_reads [$];
+  int unsigned            abort_taken;
+  int unsigned            abort_raised;
+  bit                     abort_held;
+  longint unsigned        abort_held_since;
+  ax_rec_t                abort_held_reads  [$];
+
+  // Totals over every window
   int unsigned            aborts_seen;
   int unsigned            abort_reads;
-  int unsigned            abort_grace;
+  int unsigned            abort_taken_peak;
+  int unsigned            abort_raised_peak;
 
   // R handshakes of model load beats, logged while log_load_beats is set
   bit                     log_load_beats;
@@ -314,10 +334,7 @@ class cgn_tb_dram;
     lite_ar_cycle.delete();
     cmd_pending = 0;
     load_slot   = -1;
-    abort_open  = 0;
-    abort_held  = 0;
-    abort_grace = 0;
-    abort_held_reads.delete();
+    close_abort();
   endfunction
 
   function void draw_stalls();
@@ -393,9 +410,9 @@ class cgn_tb_dram;
     burst.order    = accepted++;
     rd_q[ar.id].push_back(burst);
     if (log_enable) ax_log.push_back('{now, ar.id, longint'(ar.addr), 32'(ar.len), 1'b0, ar_since});
-    if (ar.id == AxiIdLoad && abort_open && ar_since > abort_cycle) begin
+    if (ar.id == AxiIdLoad && abort_open && now >= abort_answer) begin
       ax_rec_t read = '{now, ar.id, longint'(ar.addr), 32'(ar.len), 1'b0, ar_since};
-      if (abort_held) abort_held_reads.push_back(read);
+      if (abort_held && ar_since > abort_held_since) abort_held_reads.push_back(read);
       else aborted_read(read);
     end
   endfunction
@@ -539,43 +556,88 @@ class cgn_tb_dram;
   // ---------------------------------------------------------------------------
   // Aborted LOAD or VERIFY
   // ---------------------------------------------------------------------------
-  // An ERASE of the slot whose LOAD or VERIFY was accepted last opens a window at the read that
-  // shows the ERASE done. Only one LOAD or VERIFY runs at a time, so every model load read whose
-  // valid rises in that window belongs to the aborted one. A later LOAD or VERIFY closes the
-  // window if it is accepted. Its reads can start before its result is read, so reads seen
-  // between its write and its result are held and count only if it is refused. The first read
-  // in the window is allowed, because the DMA may already hold one burst of the aborted run.
+  // An ERASE of the slot whose LOAD or VERIFY was accepted last opens a window at its answer. The
+  // answer is cycle C + 2 after the AW and W handshake in C, where SLOT_CMD_RESULT first shows OK.
+  // The B handshake is not used, because BVALID rises in C + 1 before the result is shown and a
+  // host may hold BREADY past C + 2 while its reads already show the result.
+  //
+  // Only one LOAD or VERIFY runs at a time, so every model load read taken in the window belongs
+  // to the aborted one, until a later LOAD or VERIFY is accepted and closes the window. That
+  // command is accepted only once the aborted run has ended, and its own reads raise ARVALID after
+  // its write. Reads raised after its write are therefore held until its result is read, and count
+  // only if it is refused.
   function void aborted_read(ax_rec_t read);
-    if (abort_grace != 0) begin
-      abort_grace--;
-      return;
-    end
+    bit raised_after = read.valid_cycle > abort_answer;
+    abort_taken++;
     abort_reads++;
-    protocol_error($sformatf(
-                   "model load read at %h, %0d beats, valid from cycle %0d, after the ERASE of slot %0d answered at cycle %0d",
-                   read.addr, read.len + 1, read.valid_cycle, abort_slot, abort_cycle));
+    if (raised_after) abort_raised++;
+    if (abort_taken > abort_taken_peak) abort_taken_peak = abort_taken;
+    if (abort_raised > abort_raised_peak) abort_raised_peak = abort_raised;
+    if (abort_taken > AbortTakenMax) begin
+      protocol_error($sformatf(
+                     "model load read at %h, %0d beats, valid from cycle %0d, taken in cycle %0d: AR handshake %0d after the ERASE of slot %0d written in cycle %0d and answered in cycle %0d, at most %0d",
+                     read.addr, read.len + 1, read.valid_cycle, read.cycle, abort_taken, abort_slot,
+                     abort_write, abort_answer, AbortTakenMax));
+    end
+    if (raised_after && abort_raised > AbortRaisedMax) begin
+      protocol_error($sformatf(
+                     "model load read at %h, %0d beats, valid from cycle %0d, taken in cycle %0d: burst %0d raised after the ERASE of slot %0d written in cycle %0d and answered in cycle %0d, at most %0d",
+                     read.addr, read.len + 1, read.valid_cycle, read.cycle, abort_raised,
+                     abort_slot, abort_write, abort_answer, AbortRaisedMax));
+    end
   endfunction
 
-  function void slot_cmd_answered(logic [1:0] result, longint unsigned now);
-    bit load_cmd = (cmd_op == SlotCmdLoad || cmd_op == SlotCmdVerify);
-    cmd_pending = 0;
-    if (load_cmd && result == CmdResultOk) begin
-      load_slot  = int'(cmd_slot);
-      abort_open = 0;
-      abort_held = 0;
-      abort_held_reads.delete();
-    end else if (load_cmd) begin
-      abort_held = 0;
-      foreach (abort_held_reads[i]) aborted_read(abort_held_reads[i]);
-      abort_held_reads.delete();
-    end else if (cmd_op == SlotCmdErase && result == CmdResultOk && int'(cmd_slot) == load_slot) begin
-      load_slot   = -1;
-      abort_open  = 1;
-      abort_held  = 0;
-      abort_cycle = now;
-      abort_slot  = cmd_slot;
-      abort_grace = 1;
+  function void close_abort();
+    abort_open = 0;
+    abort_held = 0;
+    abort_held_reads.delete();
+  endfunction
+
+  function void count_held_reads();
+    abort_held = 0;
+    foreach (abort_held_reads[i]) aborted_read(abort_held_reads[i]);
+    abort_held_reads.delete();
+  endfunction
+
+  // Returns 1 when the write opens a window.
+  function bit slot_cmd_written(logic [31:0] data, longint unsigned now);
+    logic [2:0] code = data[2:0];
+    int unsigned slot = 32'(data[15:8]);
+
+    // A LOAD or VERIFY whose result was never read may still be running
+    if (cmd_pending && cmd_op inside {SlotCmdLoad, SlotCmdVerify}) begin
+      load_slot = -1;
+      close_abort();
+    end
+
+    if (code inside {SlotCmdLoad, SlotCmdVerify} && abort_open) begin
+      abort_held       = 1;
+      abort_held_since = now;
+    end
+
+    if (code == SlotCmdErase && load_slot >= 0 && slot == 32'(load_slot)) begin
+      close_abort();
+      load_slot    = -1;
+      abort_open   = 1;
+      abort_write  = now;
+      abort_answer = now + 2;
+      abort_slot   = slot;
+      abort_taken  = 0;
+      abort_raised = 0;
       aborts_seen++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  function void slot_cmd_answered(logic [1:0] result);
+    cmd_pending = 0;
+    if (!(cmd_op inside {SlotCmdLoad, SlotCmdVerify})) return;
+    if (result == CmdResultOk) begin
+      load_slot = int'(cmd_slot);
+      close_abort();
+    end else begin
+      count_held_reads();
     end
   endfunction
 
@@ -597,17 +659,8 @@ class cgn_tb_dram;
       write.addr     = lite_aw_q.pop_front();
       write.data     = lite_w_q.pop_front();
       write.slot_cmd = (write.addr[11:0] == 12'(RegSlotCmd)) && (strb == 4'hF);
+      write.opened   = write.slot_cmd && slot_cmd_written(write.data, now);
       write.taken    = now;
-      // A LOAD or VERIFY whose result was never read may be running, so the window is closed.
-      if (write.slot_cmd && cmd_pending && cmd_op inside {SlotCmdLoad, SlotCmdVerify}) begin
-        load_slot  = -1;
-        abort_open = 0;
-        abort_held = 0;
-        abort_held_reads.delete();
-      end
-      if (write.slot_cmd && write.data[2:0] inside {SlotCmdLoad, SlotCmdVerify} && abort_open) begin
-        abort_held = 1;
-      end
       lite_taken_q.push_back(write);
     end
     if (lite_rsp.b_valid && lite_req.b_ready && lite_taken_q.size() > 0) begin
@@ -617,10 +670,13 @@ class cgn_tb_dram;
         cmd_op           = cgn_slot_cmd_e'(write.data[2:0]);
         cmd_slot         = 32'(write.data[15:8]);
         cmd_answer_after = now;
+      end else if (write.opened && abort_open && abort_write == write.taken) begin
+        // A write answered with an error has no effect, so the LOAD or VERIFY goes on.
+        load_slot = int'(abort_slot);
+        close_abort();
+        aborts_seen--;
       end else if (write.slot_cmd && abort_held) begin
-        abort_held = 0;
-        foreach (abort_held_reads[i]) aborted_read(abort_held_reads[i]);
-        abort_held_reads.delete();
+        count_held_reads();
       end
     end
 
@@ -634,7 +690,7 @@ class cgn_tb_dram;
       longint unsigned        issued = lite_ar_cycle.pop_front();
       if (cmd_pending && addr[11:0] == 12'(RegSlotCmdResult) && lite_rsp.r.resp == AxiRespOkay &&
           issued > cmd_answer_after && !lite_rsp.r.data[31]) begin
-        slot_cmd_answered(lite_rsp.r.data[1:0], now);
+        slot_cmd_answered(lite_rsp.r.data[1:0]);
       end
     end
   endfunction
@@ -727,6 +783,13 @@ class cgn_tb_dram;
       end
     end
 
+    // Timed AR release
+    if (ar_gate && ar_release_armed && abort_open &&
+        longint'(now) + 1 >= longint'(abort_answer) + longint'(ar_release_offset)) begin
+      ar_gate          = 0;
+      ar_release_armed = 0;
+      ar_released_at   = now + 1;
+    end
     rsp.ar_ready = draw_ready() && stall_left[StallAr] == 0 && (!ar_gate || ar_allow > 0);
     rsp.aw_ready = draw_ready() && stall_left[StallAw] == 0 && !aw_hold && now + 1 >= aw_open_at;
     rsp.w_ready  = draw_ready() && stall_left[StallW] == 0;

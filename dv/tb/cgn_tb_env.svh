@@ -329,6 +329,7 @@ class cgn_tb_env;
       "cpl_clear":   test_cpl_clear();
       "slot_cycles": test_slot_cycles();
       "int8_hold":   test_int8_hold();
+      "erase_window": test_erase_window();
       default:       tb_fail($sformatf("unknown test %s", name));
     endcase
     sb.free_all();
@@ -355,5 +356,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_events.svh"
   `include "cgn_tb_tests_slot_cycles.svh"
   `include "cgn_tb_tests_int8hold.svh"
+  `include "cgn_tb_tests_erase.svh"
 
 endclass

@@ -319,8 +319,10 @@ module tb_top;
     u_cpl_mon.report(test_name);
     u_logit_mon.report();
     if (env.dram.aborts_seen > 0) begin
-      tb_info($sformatf("%0d aborted LOAD or VERIFY windows watched, %0d model load reads in them",
-                        env.dram.aborts_seen, env.dram.abort_reads));
+      tb_info($sformatf(
+              "%0d ERASE windows watched, %0d model load reads taken after the answer, at most %0d taken and %0d raised after it in one window",
+              env.dram.aborts_seen, env.dram.abort_reads, env.dram.abort_taken_peak,
+              env.dram.abort_raised_peak));
     end
 
     u_slot_event_mon.report();
