@@ -266,8 +266,9 @@ one is awaited.
 Four slots hold a layer program, weight image address, input scale and quality table each. A slot is EMPTY, LOADING,
 VALID or RETIRING. Slot commands are accepted at any time. LOAD reads the model image, VERIFY checks two CRC-32 values
 and the program, ACTIVATE makes the slot VALID and RETIRE waits for the slot's references to drain. A VALID or
-RETIRING slot is never written, so every chunk sees one unchanging slot. Model loads have the lowest read priority
-and at most four bursts outstanding, so chunks on other slots keep their throughput.
+RETIRING slot is never written, so every chunk sees one unchanging slot. Model load reads are held to a small share
+of the R channel while other reads run (Interface Specification, section 2), so chunks on other slots keep their
+throughput.
 Each load request is one burst of at most 16 beats and is raised only in a cycle in which the DMA takes it, so after
 an ERASE only the one burst that the DMA may hold is still issued.
 

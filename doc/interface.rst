@@ -58,9 +58,25 @@ ID     Traffic                          Kind    ID     Traffic
 4      Model load and verify            read
 =====  ===============================  ======  =====  ===============================
 
-Read priority is weights, parameters, samples, descriptors and model load, in that order. Model load and verify have
-at most four bursts outstanding. Completion writes go ahead of result writes, and the two lanes' result writes take
-turns.
+Read priority is weights, parameters, samples and descriptors, in that order. Model load and verify bursts are
+granted by the following rules, where a burst is granted in the cycle before its address is first presented on AR.
+
+* While no burst of another client is outstanding or waiting for its grant, a model load burst is granted only while
+  fewer than two model load bursts are outstanding. A client has a burst waiting from the cycle after its request is
+  taken until the last burst of that request is granted.
+* While a burst of another client is outstanding or waiting, a model load burst is granted only when at least 256
+  cycles have passed since the previous model load burst was granted, or none has been granted since reset.
+* At most four model load bursts are outstanding.
+* A model load burst ranks below the other clients until 16 bursts of other clients have been granted since the
+  previous model load burst was granted, or since reset, and above them from then on.
+
+In each cycle in which fewer than 16 reads are outstanding and AR holds no address or has the one it holds taken, the
+highest-ranked burst that these rules and its read buffer allow is granted. While bursts of other clients are
+outstanding or waiting, the model load is therefore granted at most one burst of 16 beats, 6.25 % of R, in any 256
+cycles, and a model load burst that finds buffer room, the read limits and AR free in every cycle is granted within
+272 cycles. While bursts of other clients wait for AR, the model load takes at most one address in 17. A read that
+follows a period without other reads finds at most two model load bursts issued in that period ahead of it.
+Completion writes go ahead of result writes, and the two lanes' result writes take turns.
 
 3 Configuration
 ===============

@@ -543,9 +543,11 @@ Test                  Stimulus and expected result
                       read: model load while the VERIFY has reads to come and fewer than four outstanding,
                       the descriptor fetch for an entry posted and not yet read, and the samples of a chunk
                       with sample reads taken before and after, every earlier one returned. The client of the
-                      address just taken is not counted. No address may go to an ID of lower priority than a
-                      waiting client, and samples with model load, descriptors with model load and samples
-                      with descriptors must each be found waiting together.
+                      address just taken is not counted. No address may go to an ID that ranks below a
+                      waiting client. The model load ranks first once 16 addresses of other clients have
+                      followed its previous one, at least 256 cycles later, and last before that. Samples with
+                      model load, descriptors with model load and samples with descriptors must each be found
+                      waiting together.
 ``cpl_order``         Every completion write is compared with the write log. It must go to the next ring index,
                       raise AWVALID only after the response of the completion before it (Caragana-NPU
                       Architecture, section 3) and, for a chunk that wrote results, only after the response of
@@ -1333,6 +1335,8 @@ Error on the last beat of a burst                    ``err_timing``             
 Lanes' result writes take turns                      ``dma``, ``lanes``,          ``cp_dma_results_both_lanes``
                                                      ``meet``
 Read priority among clients that wait                ``dma``, ``read_order``      none
+Model load share of R and its turn among waiting     ``dma``, ``dma_bounds``      none
+bursts
 A held read client stops only its own bursts         ``dma``                      none
 A held write client has at most 4 writes issued      ``dma``                      none
 One error per split chunk read, load beats flagged   ``dma``                      none
@@ -1359,6 +1363,18 @@ each deliver every beat, flag the failing beat, mark only the final beat as last
 error with the request's context. A model load request of 2 + 2 beats with SLVERR on the first beat of its second
 burst must flag that beat and the one after it, and raise no chunk bus error.
 
+Three more directed cases of ``dma`` check the model load rules of Interface Specification section 2, at both
+configurations. In the first, sample, parameter and descriptor requests are kept queued beside a model load request
+of 40 bursts, and R carries a beat in nearly every cycle. Every model load address must come at least 256 cycles
+after the one before, and exactly at the cycle that the rules give while AR takes every address. Over 4,096 cycles
+the model load may take at most 17 bursts of R, and the other clients must get at least 90 % of the R beats. In the
+second, AR takes one address in every 32 cycles while chunk requests wait, and exactly 16 addresses of other clients
+must come between two model load addresses. In the third, a model load runs alone at a fixed latency of 50 cycles.
+At most two of its bursts may be open, and each next one must follow within 4 cycles of a free place. With its data
+held, two bursts must stay open for 768 cycles. A sample read that arrives then must be issued first, a model load
+burst in the next cycle and one more 256 cycles later, and no fifth model load burst. Each case must then deliver
+every beat in order.
+
 Every client of cgn_dma must keep its requests at or below 2^40 (Architecture, section 2), and cgn_dma asserts this
 in simulation with one a_<client>_top assertion per client port. The ``dma_bounds`` testbench drives cgn_dma alone
 at the default configuration and runs each case as a simulation of its own, because a fired assertion ends the run.
@@ -1383,8 +1399,8 @@ Assertion                  Breach                               Also reported   
 ``a_reads_bound``          R beat with RLAST on unused ID 5,    ``a_r_known``                   16 reads open
                            no read open
 ``a_load_bound``           R beat with RLAST on ID 4, no read   ``a_reads_bound``,              4 model load reads
-                           open                                 ``a_r_expected``,               open
-                                                                ``a_free_bound``
+                           open                                 ``a_r_expected``,               open beside a held
+                                                                ``a_free_bound``                sample read
 ``a_free_bound``           R beat on ID 1 without RLAST, no     ``a_r_expected``                64 sample beats
 (cgn_dma_rbuf)             read open                                                            reserved
 ``a_alloc_bound``          Weight request of two tiles          ``a_wgt_beats``,                Two tiles held, a third

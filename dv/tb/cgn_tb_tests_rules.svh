@@ -790,6 +790,11 @@ endtask
 // request made in reply to the last address taken is never counted.
 localparam longint unsigned OrderWait = 500;
 
+// The model load ranks first once OrderLoadTurn addresses of other clients have followed its
+// previous address, raised OrderLoadShare cycles or more before, and last until then
+localparam int unsigned OrderLoadTurn = 16;
+localparam longint unsigned OrderLoadShare = 256;
+
 typedef cgn_tb_dram::ax_rec_t order_rec_t;
 
 function int unsigned order_rank(axi_id_t id);
@@ -937,6 +942,14 @@ task automatic test_read_order();
   for (int k = 1; k < reads.size(); k++) begin
     longint unsigned t = reads[k].valid_cycle;
     bit              waits[3];
+    int              last_load = -1;
+    int unsigned     others = 0;
+    bit              load_first;
+    for (int j = k - 1; j >= 0 && last_load < 0; j--) begin
+      if (reads[j].id == axi_id_t'(AxiIdLoad)) last_load = j;
+      else others++;
+    end
+    load_first = last_load >= 0 && others >= OrderLoadTurn && t >= reads[last_load].valid_cycle + OrderLoadShare;
     waits[0] = order_sample_waits(reads, chunks, t);
     waits[1] = order_desc_waits(reads, chunks, t);
     waits[2] = order_load_waits(reads, t, verify_start);
@@ -957,9 +970,16 @@ task automatic test_read_order();
       picks[2][order_rank(reads[k].id)]++;
     end
     foreach (waiting_ids[d]) begin
-      if (waits[d] && order_rank(waiting_ids[d]) < order_rank(reads[k].id)) begin
-        tb_fail($sformatf("read on ID %0d at %h raised at %0d while ID %0d had waited %0d cycles or more",
-                          reads[k].id, reads[k].addr, t, waiting_ids[d], OrderWait));
+      int unsigned waiting_rank = order_rank(waiting_ids[d]);
+      int unsigned taken_rank = order_rank(reads[k].id);
+      // Before the first logged load address the model load's rank is not known
+      if (last_load < 0 && (waiting_ids[d] == axi_id_t'(AxiIdLoad) || reads[k].id == axi_id_t'(AxiIdLoad))) continue;
+      if (load_first && waiting_ids[d] == axi_id_t'(AxiIdLoad)) waiting_rank = 0;
+      if (load_first && reads[k].id == axi_id_t'(AxiIdLoad)) taken_rank = 0;
+      if (waits[d] && waiting_ids[d] != reads[k].id && waiting_rank <= taken_rank) begin
+        tb_fail($sformatf("read on ID %0d at %h raised at %0d while ID %0d had waited %0d cycles or more%s",
+                          reads[k].id, reads[k].addr, t, waiting_ids[d], OrderWait,
+                          load_first ? ", the model load on its turn" : ""));
       end else begin
         tb_pass();
       end

@@ -84,7 +84,7 @@ module cgn_dma
 );
 
   // ---------------------------------------------------------------------------
-  // Read clients in priority order
+  // Read clients, chunk clients in priority order
   // ---------------------------------------------------------------------------
   typedef enum int unsigned {
     RdWeight = 0,
@@ -95,13 +95,18 @@ module cgn_dma
   } rd_client_e;
 
   // verilog_format: off
-  localparam int unsigned RdClients      = 5;
-  localparam int unsigned MaxReads       = 16;
-  localparam int unsigned MaxLoadReads   = 4;
-  localparam int unsigned ReadsWidth     = $clog2(MaxReads + 1);
-  localparam int unsigned LoadReadsWidth = $clog2(MaxLoadReads + 1);
-  localparam int unsigned TileBeats      = Cfg.ArrayDim * Cfg.ArrayDim / BeatBytes;
-  localparam int unsigned BufBurst       = 16;
+  localparam int unsigned RdClients       = 5;
+  localparam int unsigned MaxReads        = 16;
+  localparam int unsigned MaxLoadReads    = 4;
+  localparam int unsigned IdleLoadReads   = 2;
+  localparam int unsigned LoadShareCycles = 256;
+  localparam int unsigned LoadTurnGrants  = 16;
+  localparam int unsigned ReadsWidth      = $clog2(MaxReads + 1);
+  localparam int unsigned LoadReadsWidth  = $clog2(MaxLoadReads + 1);
+  localparam int unsigned LoadWaitWidth   = $clog2(LoadShareCycles);
+  localparam int unsigned LoadTurnWidth   = $clog2(LoadTurnGrants + 1);
+  localparam int unsigned TileBeats       = Cfg.ArrayDim * Cfg.ArrayDim / BeatBytes;
+  localparam int unsigned BufBurst        = 16;
   // verilog_format: on
 
   typedef struct packed {
@@ -192,6 +197,11 @@ module cgn_dma
   logic                             any_grant;
   logic        [    ReadsWidth-1:0] reads_q;
   logic        [LoadReadsWidth-1:0] load_reads_q;
+  logic        [ LoadWaitWidth-1:0] load_wait_q;
+  logic        [ LoadTurnWidth-1:0] load_turn_q;
+  logic                             other_reads;
+  logic                             load_allowed;
+  logic                             load_first;
   logic                             tile_alloc_ok;
   logic                             tile_empty;
 
@@ -302,19 +312,38 @@ module cgn_dma
     end
 
     assign eligible[c] = split_valid[c] && room[c] && rinfo_ready[c] && ar_free &&
-                         (reads_q != ReadsWidth'(MaxReads)) &&
-                         ((c != RdLoad) || (load_reads_q != LoadReadsWidth'(MaxLoadReads)));
+                         (reads_q != ReadsWidth'(MaxReads)) && ((c != RdLoad) || load_allowed);
   end
 
-  // Fixed priority, weight first and load last
+  // Model load share
+  // While another client has a read open or waiting, a load burst waits
+  // LoadShareCycles after the previous load grant, because a DRAM that reorders
+  // across IDs can return its beats ahead of theirs. It goes ahead of waiting
+  // bursts only after LoadTurnGrants of them, which bounds its share of
+  // addresses when AR rather than R is the limit.
+  assign other_reads = (reads_q != ReadsWidth'(load_reads_q)) || split_valid[RdWeight] ||
+                       split_valid[RdParam] || split_valid[RdSample] || split_valid[RdDesc];
+
+  always_comb begin
+    if (other_reads) begin
+      load_allowed = (load_wait_q == '0) && (load_reads_q != LoadReadsWidth'(MaxLoadReads));
+    end else begin
+      load_allowed = (load_reads_q < LoadReadsWidth'(IdleLoadReads));
+    end
+  end
+
+  // Weight, parameter, sample, descriptor, with the load first on its turn and last otherwise
+  assign load_first = eligible[RdLoad] && (load_turn_q == LoadTurnWidth'(LoadTurnGrants));
+
   always_comb begin
     logic found;
-    found = 1'b0;
-    for (int c = 0; c < RdClients; c++) begin
+    found = load_first;
+    for (int c = 0; c < int'(RdLoad); c++) begin
       grant[c] = eligible[c] && !found;
       found    = found || eligible[c];
     end
-    any_grant = found;
+    grant[RdLoad] = eligible[RdLoad] && (load_first || !found);
+    any_grant     = found || eligible[RdLoad];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -323,6 +352,8 @@ module cgn_dma
       ar_q         <= '0;
       reads_q      <= '0;
       load_reads_q <= '0;
+      load_wait_q  <= '0;
+      load_turn_q  <= '0;
     end else begin
       if (ar_free) begin
         ar_valid_q <= any_grant;
@@ -349,6 +380,16 @@ module cgn_dma
         load_reads_q <= load_reads_q + 1'b1;
       end else if (!grant[RdLoad] && r_load_done) begin
         load_reads_q <= load_reads_q - 1'b1;
+      end
+      if (grant[RdLoad]) begin
+        load_wait_q <= LoadWaitWidth'(LoadShareCycles - 1);
+      end else if (load_wait_q != '0) begin
+        load_wait_q <= load_wait_q - 1'b1;
+      end
+      if (grant[RdLoad]) begin
+        load_turn_q <= '0;
+      end else if (any_grant && load_turn_q != LoadTurnWidth'(LoadTurnGrants)) begin
+        load_turn_q <= load_turn_q + 1'b1;
       end
     end
   end
@@ -544,6 +585,69 @@ module cgn_dma
 
   a_load_bound :
   assert property (@(posedge clk_i) !rst_ni || load_reads_q <= LoadReadsWidth'(MaxLoadReads));
+
+  // Load share, checked against counters of its own
+  localparam int unsigned SinceWidth = $clog2(LoadShareCycles + LoadTurnGrants + 1);
+
+  logic                  other_open;
+  logic                  other_eligible;
+  logic                  load_waiting;
+  logic [SinceWidth-1:0] load_since_q;
+  logic [SinceWidth-1:0] load_passed_q;
+  logic [SinceWidth-1:0] others_granted_q;
+
+  always_comb begin
+    other_open     = 1'b0;
+    other_eligible = 1'b0;
+    for (int c = 0; c < int'(RdLoad); c++) begin
+      other_open     = other_open || rinfo_valid[c] || split_valid[c];
+      other_eligible = other_eligible || eligible[c];
+    end
+  end
+
+  assign load_waiting = split_valid[RdLoad] && room[RdLoad] && rinfo_ready[RdLoad] && ar_free &&
+                        (reads_q != ReadsWidth'(MaxReads)) &&
+                        (load_reads_q != LoadReadsWidth'(MaxLoadReads)) &&
+                        (other_open || load_reads_q < LoadReadsWidth'(IdleLoadReads));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_since_q     <= SinceWidth'(LoadShareCycles);
+      load_passed_q    <= '0;
+      others_granted_q <= '0;
+    end else begin
+      if (grant[RdLoad]) begin
+        load_since_q <= SinceWidth'(1);
+      end else if (load_since_q != SinceWidth'(LoadShareCycles)) begin
+        load_since_q <= load_since_q + 1'b1;
+      end
+      if (grant[RdLoad]) begin
+        others_granted_q <= '0;
+      end else if (any_grant && others_granted_q != '1) begin
+        others_granted_q <= others_granted_q + 1'b1;
+      end
+      if (load_waiting && !grant[RdLoad]) begin
+        load_passed_q <= (load_passed_q == '1) ? load_passed_q : load_passed_q + 1'b1;
+      end else begin
+        load_passed_q <= '0;
+      end
+    end
+  end
+
+  a_load_share :
+  assert property (@(posedge clk_i)
+    !rst_ni || !grant[RdLoad] || !other_open || load_since_q == SinceWidth'(LoadShareCycles));
+
+  a_load_idle :
+  assert property (@(posedge clk_i)
+    !rst_ni || !grant[RdLoad] || other_open || load_reads_q < LoadReadsWidth'(IdleLoadReads));
+
+  a_load_turn :
+  assert property (@(posedge clk_i)
+    !rst_ni || !grant[RdLoad] || !other_eligible || others_granted_q >= SinceWidth'(LoadTurnGrants));
+
+  a_load_progress :
+  assert property (@(posedge clk_i) !rst_ni || load_passed_q < SinceWidth'(LoadShareCycles + LoadTurnGrants));
 
   a_r_known :
   assert property (@(posedge clk_i)

@@ -27,6 +27,13 @@ module tb_cgn_dma;
   localparam int unsigned CParam = 3;
   localparam int unsigned RdBuf = 4;
 
+  // Model load share of R
+  localparam int unsigned LoadBurst = 16;
+  localparam int unsigned LoadShare = 256;
+  localparam int unsigned LoadTurn = 16;
+  localparam int unsigned LoadIdleOpen = 2;
+  localparam int unsigned LoadMaxOpen = 4;
+
   localparam int unsigned NumReads[RdBuf] = '{600, 360, 270, 120};
   localparam int unsigned MaxBeats[RdBuf] = '{2, 80, 48, 264};
   localparam int unsigned NumTiles = 180;
@@ -1381,6 +1388,376 @@ module tb_cgn_dma;
     check(idle, "split read error: idle at the end");
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Model load share
+  // ---------------------------------------------------------------------------
+  typedef struct {
+    int unsigned id;
+    int unsigned at;
+  } ar_at_t;
+
+  ar_at_t             share_ar      [$];
+  int unsigned        share_answered;
+  logic        [39:0] share_addr    [RdBuf];
+
+  // Load beats delivered in order, with the request's last flag on its final beat only
+  function automatic bit load_beats_ok(logic [39:0] base, int unsigned first, int unsigned count, int unsigned total);
+    if (dir_rsp[CLoad].size() < first + count) return 1'b0;
+    for (int n = 0; n < int'(count); n++) begin
+      cgn_dma_rdata_t beat;
+      beat = dir_rsp[CLoad][first+n];
+      if (beat.data != mem_beat(base + 40'(32 * n)) || beat.err || beat.last != (n == int'(total) - 1)) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Addresses taken in the last step, with their cycle, answered at once or held
+  task automatic share_collect(bit answer_load, bit answer_chunk, ref ax_rec_t held[$]);
+    logic [1:0] none[$];
+    for (int i = share_answered; i < dir_ar.size(); i++) begin
+      share_ar.push_back('{id: dir_ar[i].id, at: cycle - 1});
+      if ((dir_ar[i].id == AxiIdLoad) ? answer_load : answer_chunk) begin
+        dir_queue_r(dir_ar[i], none);
+      end else begin
+        held.push_back(dir_ar[i]);
+      end
+    end
+    share_answered = dir_ar.size();
+  endtask
+
+  function automatic string share_ids(int unsigned first);
+    string text;
+    text = "";
+    for (int i = first; i < share_ar.size(); i++) text = {text, $sformatf("%0d ", share_ar[i].id)};
+    return text;
+  endfunction
+
+  // Cycle at which the load address after share_ar[first] is due when AR takes an address in
+  // every cycle and the load always has room: LoadShare cycles after it, later only by the
+  // addresses of other clients taken before LoadTurn of them have followed it
+  function automatic int unsigned load_due(int unsigned first);
+    int unsigned at;
+    int unsigned others;
+    int unsigned i;
+    at     = share_ar[first].at + LoadShare;
+    others = 0;
+    i      = first + 1;
+    while (i < share_ar.size() && share_ar[i].at < at && share_ar[i].id != AxiIdLoad) begin
+      others++;
+      i++;
+    end
+    while (i < share_ar.size() && share_ar[i].at == at && share_ar[i].id != AxiIdLoad && others < LoadTurn) begin
+      others++;
+      at++;
+      i++;
+    end
+    return at;
+  endfunction
+
+  // Chunk requests kept queued. Descriptors go in 8-beat requests, so at most 12 chunk reads are
+  // open and the load never waits for the 16-read limit.
+  task automatic share_feed();
+    if (dir_rd_req[CSample].size() < 2) begin
+      dir_rd_req[CSample].push_back('{addr: share_addr[CSample], beats: 16, ctx: ctx_id_t'(1)});
+      share_addr[CSample] += 40'(16 * 32);
+    end
+    if (dir_rd_req[CParam].size() < 2) begin
+      dir_rd_req[CParam].push_back('{addr: share_addr[CParam], beats: 32, ctx: ctx_id_t'(2)});
+      share_addr[CParam] += 40'(32 * 32);
+    end
+    if (dir_rd_req[CDesc].size() < 2) begin
+      dir_rd_req[CDesc].push_back('{addr: share_addr[CDesc], beats: 8, ctx: '0});
+      share_addr[CDesc] += 40'(8 * 32);
+    end
+  endtask
+
+  // A model load beside read-bound chunk traffic. Sample, parameter and descriptor requests are
+  // always queued and R carries a beat in nearly every cycle. Each load address must come exactly
+  // when load_due gives, and the chunk clients keep at least 90 percent of R.
+  task automatic dir_load_share_busy();
+    localparam int unsigned Bursts = 40;
+    localparam int unsigned Warmup = 2 * LoadShare;
+    localparam int unsigned Window = 16 * LoadShare;
+    logic        [39:0] base;
+    ax_rec_t            held[$];
+    int unsigned        load_beats;
+    int unsigned        all_beats;
+    int unsigned        load_ars;
+    int unsigned        window_ars;
+    int unsigned        late;
+    int unsigned        gap_min;
+    int unsigned        gap_max;
+    int unsigned        previous;
+    int unsigned        start;
+
+    dir_reset();
+    share_ar.delete();
+    share_answered   = 0;
+    axi_rsp.ar_ready = 1'b1;
+    base             = 40'h74_0000_0000;
+    share_addr       = '{40'h75_0000_0000, 40'h76_0000_0000, 40'h0, 40'h77_0000_0000};
+    dir_rd_req[CLoad].push_back('{addr: base, beats: BeatsWidth'(Bursts * LoadBurst), ctx: '0});
+
+    load_beats = 0;
+    all_beats  = 0;
+    start      = cycle + Warmup;
+    while (cycle < start + Window) begin
+      share_feed();
+      if (cycle >= start && dir_r.size() != 0) begin
+        all_beats++;
+        load_beats += (dir_r[0].id == AxiIdLoad);
+      end
+      dir_step();
+      share_collect(1'b1, 1'b1, held);
+    end
+
+    // Each load address against the one before
+    load_ars   = 0;
+    window_ars = 0;
+    late       = 0;
+    gap_min    = '1;
+    gap_max    = 0;
+    previous   = '1;
+    foreach (share_ar[i]) begin
+      if (share_ar[i].id != AxiIdLoad) continue;
+      load_ars++;
+      window_ars += (share_ar[i].at >= start);
+      if (previous != '1) begin
+        int unsigned gap;
+        gap     = share_ar[i].at - share_ar[previous].at;
+        gap_min = (gap < gap_min) ? gap : gap_min;
+        gap_max = (gap > gap_max) ? gap : gap_max;
+        if (share_ar[i].at != load_due(previous)) begin
+          late++;
+          if (late <= 3) begin
+            $display("load share, busy: load address at %0d, due at %0d", share_ar[i].at, load_due(previous));
+          end
+        end
+      end
+      previous = i;
+    end
+    $display("load share, busy: %0d load addresses, gaps %0d to %0d, %0d of %0d R beats in %0d cycles", load_ars,
+             gap_min, gap_max, load_beats, all_beats, Window);
+    check(load_ars >= 2 && gap_min >= LoadShare, $sformatf(
+          "load share, busy: load addresses at least %0d cycles apart, closest %0d", LoadShare, gap_min));
+    check(load_ars >= 2 && late == 0, $sformatf(
+          "load share, busy: %0d of %0d load addresses not at the cycle the rules give", late, load_ars - 1));
+    check(window_ars >= Window / (LoadShare + LoadTurn), $sformatf(
+          "load share, busy: %0d load addresses in %0d cycles, want at least %0d", window_ars, Window,
+          Window / (LoadShare + LoadTurn)));
+    check(all_beats * 100 >= Window * 95, $sformatf(
+          "load share, busy: R carried %0d beats in %0d cycles, not read-bound", all_beats, Window));
+    check(load_beats <= (Window / LoadShare + 1) * LoadBurst, $sformatf(
+          "load share, busy: load took %0d beats of R in %0d cycles, at most %0d", load_beats, Window,
+          (Window / LoadShare + 1) * LoadBurst));
+    check((all_beats - load_beats) * 100 >= Window * 90, $sformatf(
+          "load share, busy: chunk clients got %0d beats of R in %0d cycles, want 90 percent", all_beats - load_beats,
+          Window));
+
+    // Chunk traffic stops and the load finishes on its own
+    for (int k = 0; k < 40000 && (dir_rsp[CLoad].size() < Bursts * LoadBurst || !idle); k++) begin
+      dir_step();
+      share_collect(1'b1, 1'b1, held);
+    end
+    dir_run(40);
+    check(load_beats_ok(base, 0, Bursts * LoadBurst, Bursts * LoadBurst), $sformatf(
+          "load share, busy: %0d of %0d load beats, in order and intact", dir_rsp[CLoad].size(), Bursts * LoadBurst));
+    check(idle && dir_bus_err.size() == 0, "load share, busy: idle at the end");
+  endtask
+
+  // A model load beside chunk traffic when AR, not R, is the limit: AR takes one address in
+  // every 32 cycles and chunk bursts always wait. The load must take exactly one address after
+  // every LoadTurn addresses of the other clients.
+  task automatic dir_load_share_ar_bound();
+    localparam int unsigned Bursts = 12;
+    localparam int unsigned ArEvery = 32;
+    logic        [39:0] base;
+    ax_rec_t            held[$];
+    int unsigned        others;
+    int unsigned        load_ars;
+    int unsigned        bad_turns;
+    int unsigned        others_min;
+    int unsigned        others_max;
+
+    dir_reset();
+    share_ar.delete();
+    share_answered = 0;
+    base           = 40'h7B_0000_0000;
+    share_addr     = '{40'h7C_0000_0000, 40'h7D_0000_0000, 40'h0, 40'h7E_0000_0000};
+    dir_rd_req[CLoad].push_back('{addr: base, beats: BeatsWidth'(Bursts * LoadBurst), ctx: '0});
+    for (int k = 0; k < int'((Bursts + 2) * (LoadTurn + 1) * ArEvery) && dir_rsp[CLoad].size() < Bursts * LoadBurst;
+         k++) begin
+      share_feed();
+      axi_rsp.ar_ready = (k % ArEvery == ArEvery - 1);
+      dir_step();
+      share_collect(1'b1, 1'b1, held);
+    end
+    axi_rsp.ar_ready = 1'b1;
+
+    // Addresses of other clients between two load addresses, from the first load address on
+    load_ars   = 0;
+    others     = 0;
+    bad_turns  = 0;
+    others_min = '1;
+    others_max = 0;
+    foreach (share_ar[i]) begin
+      if (share_ar[i].id != AxiIdLoad) begin
+        others++;
+        continue;
+      end
+      if (load_ars != 0) begin
+        others_min = (others < others_min) ? others : others_min;
+        others_max = (others > others_max) ? others : others_max;
+        bad_turns += (others != LoadTurn);
+      end
+      load_ars++;
+      others = 0;
+    end
+    $display("load share, AR-bound: %0d load addresses, %0d to %0d other addresses between two", load_ars, others_min,
+             others_max);
+    check(load_ars == Bursts && bad_turns == 0, $sformatf(
+          "load share, AR-bound: %0d load addresses with %0d to %0d others between two, want %0d with exactly %0d",
+          load_ars, others_min, others_max, Bursts, LoadTurn));
+    check(load_beats_ok(base, 0, Bursts * LoadBurst, Bursts * LoadBurst), $sformatf(
+          "load share, AR-bound: %0d of %0d load beats, in order and intact", dir_rsp[CLoad].size(), Bursts * LoadBurst));
+    for (int k = 0; k < 2000 && !idle; k++) begin
+      dir_step();
+      share_collect(1'b1, 1'b1, held);
+    end
+    dir_run(20);
+    check(idle && dir_bus_err.size() == 0, "load share, AR-bound: idle at the end");
+  endtask
+
+  // A model load with no other reads. With a fixed DRAM latency, at most LoadIdleOpen load
+  // bursts are open and the next one follows within a few cycles of a free place. With the load's
+  // data held, LoadIdleOpen stay open however long the wait. A sample read that arrives then
+  // goes first, the load follows it at once because its interval has passed, the next load
+  // burst comes LoadShare cycles later, and none past LoadMaxOpen.
+  task automatic dir_load_share_idle();
+    localparam int unsigned Latency = 50;
+    localparam int unsigned Bursts = 10;
+    localparam int unsigned HeldBursts = 6;
+    // R beat register, load count, grant and AR register
+    localparam int unsigned IssueCycles = 4;
+    logic        [39:0] base;
+    logic        [39:0] held_base;
+    ax_rec_t            held[$];
+    ax_rec_t            pending[$];
+    int unsigned        due[$];
+    int unsigned        open;
+    int unsigned        open_max;
+    int unsigned        freed_at;
+    int unsigned        issue_max;
+    int unsigned        over;
+    int unsigned        load_ars;
+    int unsigned        first_held;
+    int unsigned        first_sample;
+    bit                 order_ok;
+    logic        [1:0]  none[$];
+
+    dir_reset();
+    share_ar.delete();
+    share_answered   = 0;
+    axi_rsp.ar_ready = 1'b1;
+    base             = 40'h78_0000_0000;
+    dir_rd_req[CLoad].push_back('{addr: base, beats: BeatsWidth'(Bursts * LoadBurst), ctx: '0});
+
+    // Fixed latency, every load address answered
+    open      = 0;
+    open_max  = 0;
+    over      = 0;
+    load_ars  = 0;
+    freed_at  = cycle;
+    issue_max = 0;
+    for (int k = 0; k < 4000 && dir_rsp[CLoad].size() < Bursts * LoadBurst; k++) begin
+      bit last_load;
+      while (due.size() != 0 && due[0] <= cycle) begin
+        dir_queue_r(pending.pop_front(), none);
+        void'(due.pop_front());
+      end
+      last_load = dir_r.size() != 0 && dir_r[0].id == AxiIdLoad && dir_r[0].last;
+      dir_step();
+      for (int i = share_answered; i < dir_ar.size(); i++) begin
+        int unsigned wait_cycles;
+        over += (open >= LoadIdleOpen);
+        wait_cycles = (cycle - 1) - freed_at;
+        issue_max   = (wait_cycles > issue_max) ? wait_cycles : issue_max;
+        open++;
+        open_max = (open > open_max) ? open : open_max;
+        load_ars++;
+        pending.push_back(dir_ar[i]);
+        due.push_back(cycle + Latency);
+      end
+      share_answered = dir_ar.size();
+      if (last_load) begin
+        open--;
+        if (open == LoadIdleOpen - 1) freed_at = cycle - 1;
+      end
+    end
+    dir_run(20);
+    $display("load share, idle: %0d load addresses, at most %0d open, next one at most %0d cycles after a free place",
+             load_ars, open_max, issue_max);
+    check(load_ars == Bursts && over == 0 && open_max == LoadIdleOpen, $sformatf(
+          "load share, idle: %0d bursts with at most %0d open, want %0d with at most %0d", load_ars, open_max, Bursts,
+          LoadIdleOpen));
+    check(issue_max <= IssueCycles, $sformatf(
+          "load share, idle: a load address came %0d cycles after a free place, want at most %0d", issue_max,
+          IssueCycles));
+    check(load_beats_ok(base, 0, Bursts * LoadBurst, Bursts * LoadBurst) && idle, $sformatf(
+          "load share, idle: %0d of %0d load beats, in order and intact, then idle", dir_rsp[CLoad].size(),
+          Bursts * LoadBurst));
+
+    // Load data held: LoadIdleOpen bursts stay open
+    held_base = 40'h79_0000_0000;
+    dir_rd_req[CLoad].push_back('{addr: held_base, beats: BeatsWidth'(HeldBursts * LoadBurst), ctx: '0});
+    first_held = share_ar.size();
+    for (int k = 0; k < 3 * LoadShare; k++) begin
+      dir_step();
+      share_collect(1'b0, 1'b0, held);
+    end
+    check(share_ar.size() == first_held + LoadIdleOpen, $sformatf(
+          "load share, idle: %0d load bursts open while their data is held, want %0d", share_ar.size() - first_held,
+          LoadIdleOpen));
+
+    // A sample read arrives, its data held as well
+    first_sample = share_ar.size();
+    dir_rd_req[CSample].push_back('{addr: 40'h7A_0000_0000, beats: 16, ctx: ctx_id_t'(3)});
+    for (int k = 0; k < 4 * LoadShare; k++) begin
+      dir_step();
+      share_collect(1'b0, 1'b0, held);
+    end
+    order_ok = share_ar.size() == first_sample + 1 + LoadMaxOpen - LoadIdleOpen;
+    if (order_ok) begin
+      order_ok = share_ar[first_sample].id == AxiIdSample && share_ar[first_sample+1].id == AxiIdLoad &&
+                 share_ar[first_sample+2].id == AxiIdLoad &&
+                 share_ar[first_sample+1].at == share_ar[first_sample].at + 1 &&
+                 share_ar[first_sample+2].at - share_ar[first_sample+1].at == LoadShare;
+    end
+    check(order_ok, $sformatf(
+          "load share, idle: after the sample read arrives AR IDs %s, want 1 4 4, the load at once and %0d cycles later",
+          share_ids(first_sample), LoadShare));
+    if (share_ar.size() >= first_sample + 3) begin
+      $display("load share, idle: sample at %0d, load bursts at %0d and %0d", share_ar[first_sample].at,
+               share_ar[first_sample+1].at, share_ar[first_sample+2].at);
+    end
+
+    // Everything answered in address order
+    foreach (held[i]) dir_queue_r(held[i], none);
+    held.delete();
+    for (int k = 0; k < 4000 && dir_rsp[CLoad].size() < (Bursts + HeldBursts) * LoadBurst; k++) begin
+      dir_step();
+      share_collect(1'b1, 1'b1, held);
+    end
+    dir_run(40);
+    check(load_beats_ok(held_base, Bursts * LoadBurst, HeldBursts * LoadBurst, HeldBursts * LoadBurst) &&
+              dir_rsp[CSample].size() == 16, $sformatf(
+          "load share, idle: %0d of %0d held load beats and %0d of 16 sample beats delivered",
+          dir_rsp[CLoad].size() - Bursts * LoadBurst, HeldBursts * LoadBurst, dir_rsp[CSample].size()));
+    check(idle && dir_bus_err.size() == 0, "load share, idle: idle at the end");
+  endtask
+
   initial begin
     int unsigned idle_wait;
     int unsigned reset_at;
@@ -1450,7 +1827,7 @@ module tb_cgn_dma;
              max_writes_out);
     $display("%0d bus errors, %0d failed writes, %0d page crossings, %0d interleaved beats", bus_errs_seen,
              wrsp_errs_seen, page_crossings, interleaves);
-    check(max_reads_out == 16 && max_load_out == 4 && max_writes_out == 8, "outstanding limits reached");
+    check(max_reads_out == 16 && max_load_out >= LoadIdleOpen && max_writes_out == 8, "outstanding limits reached");
     check(bus_errs_seen != 0 && wrsp_errs_seen != 0 && page_crossings != 0 && interleaves != 0,
           "errors, page crossings and interleaving covered");
     for (int c = 0; c < RdBuf; c++) begin
@@ -1471,6 +1848,9 @@ module tb_cgn_dma;
     dir_read_held();
     dir_write_rsp_held();
     dir_split_read_errors();
+    dir_load_share_busy();
+    dir_load_share_ar_bound();
+    dir_load_share_idle();
     $display("%0d passed, %0d failed", passed, failed);
     if (failed > 0) begin
       $fatal(1, "dma test failed");

@@ -481,18 +481,20 @@ module tb_cgn_dma_bounds;
     run_to_idle(200);
   endtask
 
+  // A held sample read keeps the load under its share rule, one read per 256 cycles up to four
   task automatic load_max();
     reset_block();
     r_hold = 1'b1;
+    rd_reqs[CSample].push_back('{addr: 40'h20_0001_0000, beats: 1, ctx: ctx_id_t'(1)});
     for (int n = 0; n < 6; n++) begin
       rd_reqs[CLoad].push_back('{addr: 40'h20_0000_0000 + 40'(n * 64), beats: 1, ctx: '0});
     end
-    run(200);
-    check(ar_seen.size() == 4, $sformatf("load_max: %0d load reads open, want 4", ar_seen.size()));
+    run(1200);
+    check(ar_seen.size() == 5, $sformatf("load_max: %0d reads open, want 4 load reads and the sample read", ar_seen.size()));
     check(u_dut.load_reads_q == 3'd4, "load_max: load read count at its bound");
     r_hold = 1'b0;
     for (int k = 0; k < 400 && rd_got[CLoad].size() < 6; k++) step();
-    check(ar_seen.size() == 6 && rd_got[CLoad].size() == 6, "load_max: every load read issued after data returned");
+    check(ar_seen.size() == 7 && rd_got[CLoad].size() == 6, "load_max: every load read issued after data returned");
     run_to_idle(200);
   endtask
 
