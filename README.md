@@ -63,15 +63,15 @@ OpenROAD flow for the synthesis, layout and gate-level targets. The make targets
 
 | Target                | What it does                                                                    |
 |-----------------------|---------------------------------------------------------------------------------|
-| `make lint`           | Verilator `-Wall` and slang on both shipped builds (`cgn_top`, `cgn_top_pnr`) and on cgn_beam and cgn_spad at their layout configurations |
-| `make elab`           | Yosys elaboration of the same four designs, failing on latches, loops and driver faults |
+| `make lint`           | Verilator `-Wall` and slang on both shipped builds (`cgn_top`, `cgn_top_pnr`) |
+| `make elab`           | Yosys elaboration of the same two designs, failing on latches, loops and driver faults |
 | `make test`           | Unit tests (cmd, dma, mtab and seq also at the place-and-route configuration), top-level tests on the small (place-and-route configuration) and default builds (`random` and `slot_churn` on seeds 1 to 3), model self-test, NumPy checks |
 | `make sweep-unit-<name>`, `make sweep-top-<test>` | A unit testbench or a small-build top-level test on every seed of `SEEDS` (2 3 4 unless given), logged in `$(BUILD)/sweep`, and `make sweep-summary` counts the runs |
 | `make formal`         | SymbiYosys proofs                                                               |
 | `make coverage`       | Line and branch coverage with cover points, on the unit tests and the small build |
 | `make mutants`        | The mutant table run against its tests                                          |
 | `make synth`          | Synthesis and timing at full size, unit by unit (`make synth-<unit>` for one)   |
-| `make pnr`            | OpenROAD flow of one unit (`UNIT=cgn_regs`) at the place-and-route size         |
+| `make pnr`            | OpenROAD flow of one unit (`UNIT=cgn_regs`) at the place-and-route size, failing on a negative setup, hold, recovery or removal slack at WC or BC, a DRC violation, an unrouted net or a run that stops before the final stage |
 | `make gate-netlist`   | Flow synthesis of `cgn_top_pnr`                                                 |
 | `make gate-smoke`     | The `smoke` test on that netlist in Verilator                                   |
 | `make gate-xcheck`    | Reset of that netlist from X in Icarus Verilog, every control output checked    |
