@@ -43,7 +43,7 @@ TOP_TESTS_SMALL   ?= smoke reject mad_floor two_slots cpl_error bus_error retire
                      cmd_pending verify_rules raw_areas dw_wait read_order area_top \
                      cpl_order cpl_first commit_race idle_held refs_full desc_bounds ring_fit \
                      cq_phase fetch_stop halt_desc requant_rails cpl_clear slot_cycles int8_hold
-TOP_TESTS_DEFAULT ?= smoke slot_swap perf short_chunks dw_narrow dw_edge dw_split_word dw_stride_reject reg_map reg_port
+TOP_TESTS_DEFAULT ?= smoke slot_swap slot_swap_reads perf short_chunks dw_narrow dw_edge dw_split_word dw_stride_reject reg_map reg_port
 
 # Random tests run once per seed of TOP_SEEDS, the others on SEED
 TOP_SEEDED ?= random slot_churn

@@ -787,18 +787,19 @@ Host write of SQ_TAIL and a fetch                          The fetch sees either
 
 The targets are given in the following table, each with the test that measures it.
 
-==================================================================================  ==========  =====================
+==================================================================================  ==========  =========================
 Target                                                                              Limit       Measured by
-==================================================================================  ==========  =====================
+==================================================================================  ==========  =========================
 Array busy on strided and pointwise layers, four 1,024-frame chunks of the          >= 80 %     ``perf`` test
 reference network, 200-cycle DRAM latency
 Cycles per 1,024-frame chunk of the reference network in the same run, from the     <= 236,300  ``perf`` test
 first array pass of the first chunk to the last array pass of the fourth
 Interval between consecutive completions in the same run, in steady state           <= 236,300  ``perf`` test
 Lane cycles per frame at beam width W                                               <= 5W + 8   Beam unit test
-Throughput of one slot while another slot loads and verifies                        >= 90 %     ``slot_swap`` test
+Throughput of one slot while another slot loads and verifies                        >= 90 %     ``slot_swap`` and
+                                                                                                ``slot_swap_reads`` tests
 Cycles from an ACTIVATE write to the dispatch of a chunk posted after it            <= 2,000    ``slot_swap`` test
-==================================================================================  ==========  =====================
+==================================================================================  ==========  =========================
 
 Real time for 1,536 channels sampled at 5 kHz is 52.08 cycles per new sample at 400 MHz. Chunks of 5,120 samples
 that overlap by the reference network's receptive field of 583 samples give 4,537 new samples each, which allows

@@ -105,6 +105,8 @@ Test                    Build            Scope
 ``random``              small            Random descriptors, ring sizes, register writes, DRAM behaviour and
                                          sample read errors
 ``slot_swap``           default          Load and verify of one slot while another runs, activation latency
+``slot_swap_reads``     default          Load and verify of a 512 KiB weight image while chunks of kind 14 run
+                                         bound by their reads, with the DRAM in AR order and reordered across IDs
 ``perf``                default          Array utilization, cycles per chunk and completion interval on the reference
                                          network
 ``greedy_w1``           small            Width 1 against greedy argmax decoding on peaked chunks (kind 5)
@@ -759,7 +761,7 @@ The networks are written by the model's builder, called as ``cgn_net_build`` wit
 program that VERIFY accepts, except kind 8, which breaks only the DWPW stride rule. Parameter blocks are placed on
 32-byte offsets and tiles on offsets of A x A bytes, and the final layer's tiles end the image. The model self-test
 builds every kind at both array sizes and checks that VERIFY accepts it, kind 8 after its stride is set back to 1.
-Kinds 0 to 4, 7, 10 and 11 have random weights calibrated layer by layer on the kind's calibration chunk, a
+Kinds 0 to 4, 7, 10, 11 and 14 have random weights calibrated layer by layer on the kind's calibration chunk, a
 random-walk chunk (pattern 0) of 1,200 samples, 700 for kind 2, or fewer when the slot's limit is lower. They give
 near-uniform outputs. The kinds are given in the following table.
 
@@ -789,6 +791,8 @@ Kind   Network
        logits saturate
 13     Rail network: stem 1-16 (kernel 3, stride 3) and head, with fixed parameters that clamp the stem at both
        INT8 rails and the logits at both 16-bit rails
+14     Read-bound stack: stem 1-64 (kernel 5, stride 5), 64-64 (kernel 15), head. It does not fit a 64 KiB
+       scratchpad.
 =====  ==========================================================================================================
 
 The head of every kind is scaled to the range of a trained basecaller's logits. On the kind's calibration chunk
@@ -1618,15 +1622,30 @@ reset their unit in mid-traffic, ``sig`` at six points of a chunk (anywhere, in 
 the reciprocal, with an INT8 word in its port and with the INT8 input offered). ``trace`` resets in each of its six
 busy states, ``mxu`` in four states of the 64-wide array, and ``beam`` in mid-decode, 0 to 60 cycles after a start,
 during a queue merge, with dec_done held and with its trace unit in each busy state. The performance targets of
-Interface Specification section 12 are measured by the ``perf`` and ``slot_swap`` tests and by the beam unit
-testbench, which compares each frame period exactly. These are measured values, not cover points, and each test fails
-when its limit is missed.
+Interface Specification section 12 are measured by the ``perf``, ``slot_swap`` and ``slot_swap_reads`` tests and by
+the beam unit testbench, which compares each frame period exactly. These are measured values, not cover points, and
+each test fails when its limit is missed.
 
 The ``perf`` test also measures the real-time rate. For 1,536 channels at 5 kHz, a 400 MHz clock and chunks of
 5,120 samples that overlap by 583, one chunk must take at most 236,300 cycles (230.8 per output frame). The rate is
 taken over four chunks from the first to the last array pass command accepted by the array, divided by four, and
 as the mean interval between completion writes after the second completion. Both are given as TARGET lines
 with that limit, next to the array busy share and the DW_WAIT counter.
+
+The throughput of a slot while another slot loads and verifies is measured twice. ``slot_swap`` streams three
+chunks of half the slot's sample limit on kind 1 and compares the stream's cycles with and without a LOAD and VERIFY
+of the reference network. ``slot_swap_reads`` uses a stream whose rate is set by its reads. Slot 0 holds kind 14,
+and its 500-sample chunks read the 15 tiles of the kernel-15 layer and the three parameter blocks again for every
+chunk. The DRAM answers every read 50 cycles after its AR handshake, with every ready high and the beats of a burst
+back to back. It runs once with bursts returned in AR order and once reordered across IDs, where the newest ready
+burst of an ID other than the one served last goes first. In each order eight chunks are posted back to back, first
+alone and then with a LOAD of slot 1 issued at the second completion and a VERIFY of a 512 KiB weight image issued
+when the LOAD ends. The interval runs from the write response of the third completion to that of the eighth, and
+beside the VERIFY it must be at most 1.1 times the interval alone. The VERIFY must still be reading after the eighth
+completion, so that the whole interval is measured beside it. It must then end OK within 30,208 cycles of the eighth
+completion, which is 256 rounds of four 16-beat load bursts (Caragana-NPU Architecture, section 6) at 50 + 64
+cycles each with no overlap between rounds, and 1,024 cycles for the end of the VERIFY and the status poll. Both
+tests print the drop with its sign, so a stream that runs faster beside the load gives a negative value.
 
 4.12 Formal proofs
 ------------------

@@ -58,6 +58,8 @@ import "DPI-C" function void cgn_dram_copy(
 //  13  rail network 1-16 k3 s3, head 16-5, with fixed parameters that clamp the stem at both
 //      INT8 rails and the logits at both 16-bit rails, and a shift of 0 on channels that
 //      clamp and on channels that do not
+//  14  read-bound stack 1-64 k5 stride 5, 64-64 k15, 64-5 k1. Short chunks on it are bound by
+//      their weight and parameter reads
 // Returns the weight image size in bytes, or a negative value when the kind does not fit.
 import "DPI-C" function int cgn_net_build(
   input int unsigned seed,

@@ -308,6 +308,12 @@ std::vector<Layer> shapes(int kind, Rng& rng, unsigned array_dim, unsigned chann
       layers.push_back(conv(1, kRailChannels, 3, 3, 1, 1, kActNone));
       layers.push_back(conv(kRailChannels, 5, 1, 1, 1, 0, kActNone));
       break;
+    // Read-bound stack for short chunks
+    case 14:
+      layers.push_back(conv(1, 64, 5, 5, 1, 2, kActRelu));
+      layers.push_back(conv(64, 64, 15, 1, 1, 7, kActRelu));
+      layers.push_back(conv(64, 5, 1, 1, 1, 0, kActNone));
+      break;
     default:
       break;
   }
@@ -664,7 +670,7 @@ void rail_weights(Builder& builder, const Layer& layer, size_t index) {
 // -----------------------------------------------------------------------------
 // Network builder
 // -----------------------------------------------------------------------------
-// Kinds 0 to 4, 7, 10 and 11 have random weights and give near-uniform outputs. Kind 5 makes every
+// Kinds 0 to 4, 7, 10, 11 and 14 have random weights and give near-uniform outputs. Kind 5 makes every
 // frame peaked. Kind 8 is kind 7 with stride 2 on its first DWPW layer, which VERIFY refuses.
 // Kind 12 is kind 0 with a saturating head, so classes tie at the top of the range.
 // Kind 13 has fixed parameters that drive the requantizer past both rails of its INT8 stem
@@ -681,7 +687,7 @@ void rail_weights(Builder& builder, const Layer& layer, size_t index) {
 int net_build(uint32_t seed, int kind, uint64_t model_addr, uint64_t weight_addr,
               const BuildCfg& cfg) {
   const unsigned a = cfg.array_dim;
-  if (kind < 0 || kind > 13 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
+  if (kind < 0 || kind > 14 || a == 0 || a > 256 || (weight_addr & 31u) != 0) return -1;
   Rng rng(uint64_t(seed) * 0x100000001B3ull + uint64_t(kind) * 0x9E37ull + 1);
 
   // Random shapes shrink their channel limit until the regions fit below the staging area

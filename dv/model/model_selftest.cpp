@@ -570,7 +570,7 @@ void test_builders() {
   const uint64_t weight_addr = 0x20000000;
   const uint64_t sample_addr = 0x30000000;
   for (const BuildCfg& cfg : configs) {
-    for (int kind = 0; kind <= 13; ++kind) {
+    for (int kind = 0; kind <= 14; ++kind) {
       std::string name = "kind " + std::to_string(kind) + " A " + std::to_string(cfg.array_dim) +
                          " spad " + std::to_string(cfg.spad_bytes >> 10) + " KiB";
       dram_clear();
@@ -579,7 +579,7 @@ void test_builders() {
       double seconds =
           std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
       bool small_spad = cfg.spad_bytes < kSpadSpan;
-      if (small_spad && (kind == 1 || kind == 2 || kind == 4)) {
+      if (small_spad && (kind == 1 || kind == 2 || kind == 4 || kind == 14)) {
         expect(bytes < 0, name + " does not fit a 64 KiB scratchpad");
         continue;
       }

@@ -16,7 +16,10 @@ class cgn_tb_dram;
   int unsigned fixed_latency = 200;
   bit          interleave    = 1;
 
-  // Order of responses across IDs: 0 random, 1 newest burst first, 2 lowest ID first, 3 highest ID first
+  // Order of responses across IDs: 0 random, 1 newest burst first, 2 lowest ID first, 3 highest ID first,
+  // 4 oldest burst first, 5 newest burst of an ID other than the one served last. At a fixed latency mode 4
+  // returns bursts in AR order. Mode 5 takes the newest waiting burst of another ID ahead of older ones, so
+  // no ID is served twice running while another waits.
   int unsigned pick_mode     = 0;
 
   // Stretches of ready or valid held low, started per channel with this chance in 1,000 cycles
@@ -109,6 +112,8 @@ class cgn_tb_dram;
   int unsigned     wr_outstanding;
   int              r_id;
   int              b_id;
+  int              r_last_id;
+  int              b_last_id;
 
   cgn_axi_rsp_t    rsp;
 
@@ -298,6 +303,8 @@ class cgn_tb_dram;
     wr_outstanding = 0;
     r_id           = -1;
     b_id           = -1;
+    r_last_id      = -1;
+    b_last_id      = -1;
     rsp            = '0;
     ar_held        = 0;
     aw_held        = 0;
@@ -481,7 +488,7 @@ class cgn_tb_dram;
   // ---------------------------------------------------------------------------
   // Response selection
   // ---------------------------------------------------------------------------
-  function int pick_id(int candidates[$], longint unsigned orders[$]);
+  function int pick_id(int candidates[$], longint unsigned orders[$], int last_id);
     int best;
     if (candidates.size() == 0) return -1;
     case (pick_mode)
@@ -492,6 +499,18 @@ class cgn_tb_dram;
       end
       2:       return candidates[0];
       3:       return candidates[$];
+      4: begin
+        best = 0;
+        foreach (orders[i]) if (orders[i] < orders[best]) best = i;
+        return candidates[best];
+      end
+      5: begin
+        best = -1;
+        foreach (orders[i]) begin
+          if (candidates[i] != last_id && (best < 0 || orders[i] > orders[best])) best = i;
+        end
+        return candidates[(best < 0) ? 0 : best];
+      end
       default: return candidates[$urandom_range(candidates.size()-1, 0)];
     endcase
   endfunction
@@ -509,7 +528,7 @@ class cgn_tb_dram;
         orders.push_back(rd_q[id][0].order);
       end
     end
-    return pick_id(candidates, orders);
+    return pick_id(candidates, orders, r_last_id);
   endfunction
 
   function int pick_write(longint unsigned now);
@@ -521,7 +540,7 @@ class cgn_tb_dram;
         orders.push_back(b_q[id][0].order);
       end
     end
-    return pick_id(candidates, orders);
+    return pick_id(candidates, orders, b_last_id);
   endfunction
 
   function void drive_r(int id);
@@ -684,7 +703,8 @@ class cgn_tb_dram;
         end
         void'(rd_q[r_id].pop_front());
         rd_outstanding--;
-        r_id = -1;
+        r_last_id = r_id;
+        r_id      = -1;
       end else begin
         rd_q[r_id][0].beat++;
         if (interleave) r_id = -1;
@@ -704,6 +724,7 @@ class cgn_tb_dram;
       end
       void'(b_q[b_id].pop_front());
       wr_outstanding--;
+      b_last_id   = b_id;
       b_id        = -1;
       rsp.b_valid = 1'b0;
     end

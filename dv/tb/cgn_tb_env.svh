@@ -266,6 +266,7 @@ class cgn_tb_env;
       "random":      test_random();
       "reset":       test_reset();
       "slot_swap":   test_slot_swap();
+      "slot_swap_reads": test_slot_swap_reads();
       "retire_busy": test_retire_busy();
       "perf":        test_perf();
       "lanes":       test_lanes();
@@ -355,5 +356,6 @@ class cgn_tb_env;
   `include "cgn_tb_tests_events.svh"
   `include "cgn_tb_tests_slot_cycles.svh"
   `include "cgn_tb_tests_int8hold.svh"
+  `include "cgn_tb_tests_swap_reads.svh"
 
 endclass

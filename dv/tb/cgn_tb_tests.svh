@@ -458,7 +458,6 @@ task automatic test_slot_swap();
       "INFO slot_swap LOAD and VERIFY took %0d cycles, the chunk stream %0d cycles (%0d without)",
       load_end - t0, load_cycles, base_cycles);
   drop = 100.0 * (real'(load_cycles) - real'(base_cycles)) / real'(base_cycles);
-  if (drop < 0.0) drop = 0.0;
   $display("TARGET slot_swap_throughput_drop_pct measured=%0.2f limit=10 %s", drop,
            drop <= 10.0 ? "PASS" : "FAIL");
   tb_check(drop <= 10.0, $sformatf("throughput drop %0.2f%% during LOAD and VERIFY", drop));
