@@ -1639,8 +1639,8 @@ and its 500-sample chunks read the 15 tiles of the kernel-15 layer and the three
 chunk. The DRAM answers every read 50 cycles after its AR handshake, with every ready high and the beats of a burst
 back to back. It runs once with bursts returned in AR order and once reordered across IDs, where the newest ready
 burst of an ID other than the one served last goes first. In each order eight chunks are posted back to back, first
-alone and then with a LOAD of slot 1 issued at the second completion and a VERIFY of a 512 KiB weight image issued
-when the LOAD ends. The interval runs from the write response of the third completion to that of the eighth, and
+alone and then with a LOAD of slot 1 issued at the second completion and a VERIFY issued when the LOAD ends. Slot 1
+holds kind 14 with its weight image padded to 512 KiB. The interval runs from the write response of the third completion to that of the eighth, and
 beside the VERIFY it must be at most 1.1 times the interval alone. The VERIFY must still be reading after the eighth
 completion, so that the whole interval is measured beside it. It must then end OK within 30,208 cycles of the eighth
 completion, which is 256 rounds of four 16-beat load bursts (Caragana-NPU Architecture, section 6) at 50 + 64
