@@ -8,10 +8,12 @@ localparam int unsigned     SwapSamples     = 500;
 localparam int              SwapKind        = 14;
 localparam int unsigned     SwapLatency     = 50;
 localparam longint unsigned SwapWeightBytes = 64'd524288;
-localparam longint unsigned SwapRoundBeats  = 64;
+localparam longint unsigned SwapRoundBeats  = 32;
 
-// Every beat of the weight image in rounds of four 16-beat load bursts, each round taking at most
-// the latency and its 64 beats, then 1,024 cycles for the end of the VERIFY and its status poll
+// Once the stream has ended the bus is idle, where the load keeps two 16-beat bursts open
+// (Interface Specification, section 2). Every beat of the weight image then takes rounds of
+// two bursts, each at most the latency and its 32 beats, then 1,024 cycles for the end of the
+// VERIFY and its status poll.
 localparam longint unsigned SwapVerifyBound = SwapWeightBytes / (SwapRoundBeats * 64'(BeatBytes)) *
                                               (64'(SwapLatency) + SwapRoundBeats) + 1024;
 
