@@ -106,7 +106,7 @@ Test                    Build            Scope
                                          sample read errors
 ``slot_swap``           default          Load and verify of one slot while another runs, activation latency
 ``slot_swap_reads``     default          Load and verify of a 512 KiB weight image while chunks of kind 14 run
-                                         bound by their reads, with the DRAM in AR order and reordered across IDs
+                                         bound by their reads, with the DRAM in AR order, reordered across IDs and newest first
 ``perf``                default          Array utilization, cycles per chunk and completion interval on the reference
                                          network
 ``greedy_w1``           small            Width 1 against greedy argmax decoding on peaked chunks (kind 5)
@@ -1686,13 +1686,14 @@ chunks of half the slot's sample limit on kind 1 and compares the stream's cycle
 of the reference network. ``slot_swap_reads`` uses a stream whose rate is set by its reads. Slot 0 holds kind 14,
 and its 500-sample chunks read the 15 tiles of the kernel-15 layer and the three parameter blocks again for every
 chunk. The DRAM answers every read 50 cycles after its AR handshake, with every ready high and the beats of a burst
-back to back. It runs once with bursts returned in AR order and once reordered across IDs, where the newest ready
-burst of an ID other than the one served last goes first. In each order eight chunks are posted back to back, first
-alone and then with a LOAD of slot 1 issued at the second completion and a VERIFY issued when the LOAD ends. Slot 1
-holds kind 14 with its weight image padded to 512 KiB. The interval runs from the write response of the third completion to that of the eighth, and
-beside the VERIFY it must be at most 1.1 times the interval alone. The VERIFY must still be reading after the eighth
-completion, so that the whole interval is measured beside it. It must then end OK within 30,208 cycles of the eighth
-completion, which is 256 rounds of four 16-beat load bursts (Caragana-NPU Architecture, section 6) at 50 + 64
+back to back. It runs three times, with bursts returned in AR order, reordered across IDs so that the newest ready
+burst of an ID other than the one served last goes first, and with the newest ready burst first. In each order eight
+chunks are posted back to back, first alone and then with a LOAD of slot 1 issued at the second completion and a
+VERIFY issued when the LOAD ends. Slot 1 holds kind 14 with its weight image padded to 512 KiB. The interval runs
+from the write response of the third completion to that of the eighth, and beside the VERIFY it must be at most 1.1
+times the interval alone. The VERIFY must still be reading after the eighth completion, so that the whole interval
+is measured beside it. It must then end OK within 43,008 cycles of the eighth completion. With the bus idle the load
+keeps two 16-beat bursts open (Interface Specification, section 2), so this is 512 rounds of two bursts at 50 + 32
 cycles each with no overlap between rounds, and 1,024 cycles for the end of the VERIFY and the status poll. Both
 tests print the drop with its sign, so a stream that runs faster beside the load gives a negative value.
 

@@ -190,6 +190,8 @@ task automatic test_slot_swap_reads();
   if (!swap_load_done) return;
   swap_reads_mode("reordered", 5);
   if (!swap_load_done) return;
+  swap_reads_mode("newest_first", 1);
+  if (!swap_load_done) return;
   dram.pick_mode = 0;
   final_checks();
 endtask
