@@ -108,7 +108,8 @@ are given in the following table.
 | Depthwise engine, kernel 15, 512 steps of one group | 1,965 cycles alone and beside busy post-processing (3.744 per step) | 4 commands of 256 channels back to back <= 7,821 | `make test` (`dw`, `vpu` unit tests) |
 | Longest scratchpad wait with every stream on one bank | 9 cycles (window reader 5) | 12 (window reader 5) | `make test` (`spad` unit test) |
 | Lane cycles per frame, worst frame, W = 1 / 8 / 32 | 12 / 47 / 167 | 13 / 48 / 168 | `make test` (`lanes`) |
-| Throughput drop of slot 0 chunks while slot 1 loads and verifies | 0.00 % | <= 10 % | `make test` (`slot_swap`, default build) |
+| Throughput drop of slot 0 chunks while slot 1 loads and verifies | +0.00 % (2 cycles on 91,186) | <= 10 % | `make test` (`slot_swap`, default build) |
+| The same on a read-bound stream of kind 14 beside a VERIFY of a 512 KiB image, DRAM in AR order / reordered across IDs / newest burst first | +4.97 % / +5.17 % / +3.53 % | <= 10 % each | `make top-run-default_slot_swap_reads` (`slot_swap_reads`) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
 | Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 774 of 806 (96.0 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
 | Margins of the 32 float64 misses in that run | twelve negative and six zero, ten from 3e-16 to 1.4e-8 nats, four of 0.29, 0.30, 0.60 and 0.73 nats | reported | `make test` (`numpy`, `beam_check.py`) |
@@ -148,7 +149,7 @@ following table (`syn/README.md`, section 1).
 | cgn_cmd | 25,648 | 4,988 | 0 | +261 | `make synth-cgn_cmd` |
 | cgn_mtab | 18,355 | 2,037 | 52 | +482 | `make synth-cgn_mtab` |
 | cgn_sig | 71,623 | 11,929 | 0 | +1,148 | `make synth-cgn_sig` |
-| cgn_dma, RTL before 993c2dc | 48,778 | 8,755 | 29 | +1,068 | `make synth-cgn_dma` |
+| cgn_dma | 48,543 | 8,767 | 29 | +938 | `make synth-cgn_dma` |
 | cgn_spad | 224,237 | 11,322 | 128 | +1,287 | `make synth-cgn_spad` |
 | cgn_seq | 30,821 | 4,322 | 0 | +732 | `make synth-cgn_seq` |
 | cgn_mxu_row | 43,578 | 4,552 | 0 | +787 | `make synth-cgn_mxu_row` |
