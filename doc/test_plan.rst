@@ -106,7 +106,8 @@ Test                    Build            Scope
                                          sample read errors
 ``slot_swap``           default          Load and verify of one slot while another runs, activation latency
 ``slot_swap_reads``     default          Load and verify of a 512 KiB weight image while chunks of kind 14 run
-                                         bound by their reads, with the DRAM in AR order, reordered across IDs and newest first
+                                         bound by their reads, with the DRAM in AR order, reordered across IDs
+                                         and newest first
 ``perf``                default          Array utilization, cycles per chunk and completion interval on the reference
                                          network
 ``greedy_w1``           small            Width 1 against greedy argmax decoding on peaked chunks (kind 5)

@@ -108,49 +108,18 @@ Slack is checked at the last stage the run reached, from 4_cts on, and a slack o
 
 ## 4 Results
 
-The table below gives the latest layout result of every unit and block at the place-and-route configuration. Slack is that of data paths in ps, and the RTL commit column names the commit that was laid out. "Present" means the synthesized RTL of that unit has not changed since, "older" means it has and the unit must be routed again, and "not recorded" means the run's commit was not written down. Rows short of clock tree synthesis give no slack, because their clocks are still ideal, and only routed rows give a DRC count.
+The figures of every layout, with its configuration, verdict and commit, are given in the README, section 4.4. This
+section holds what the runs showed beyond those figures.
 
-| Unit or block | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | DRC | Stage reached | RTL commit | Make command |
-|---|---:|---:|---:|---:|---:|---:|---:|---:|---|---|---|
-| cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +817 | +25 | 0 | Passed | ace9b86, present | `make pnr UNIT=cgn_regs NUM_CORES=1` |
-| cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | Passed | 67be77b, present | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
-| cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | Passed | 7bf8840, present | `make pnr UNIT=cgn_trace NUM_CORES=4` |
-| cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | Passed | 70783fc, present | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
-| cgn_seq | 35,056 | 4,633.8 | 0 | +554 | +66 | +936 | +24 | 0 | Passed | b9bfaed, present | `make pnr UNIT=cgn_seq NUM_CORES=4` |
-| cgn_mxu_row (block) | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
-| cgn_mxu_acc (block) | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_mxu_acc NUM_CORES=2` |
-| cgn_mxu, rest | 23,603 | 119,698.1 | 20 | +67 | +35 | +355 | -65 | | Global route, BC hold failing | 86cbd2a, present | `make pnr UNIT=cgn_mxu PNR_BLOCK_KEEP=1 NUM_CORES=2` |
-| cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | Passed | 42a81f6, present | `make pnr-block-cgn_dma_tile UNIT=cgn_dma NUM_CORES=4` |
-| cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | Passed | 42a81f6, present | `make pnr-block-cgn_dma_wr UNIT=cgn_dma NUM_CORES=2` |
-| cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +619 | +77 | +786 | +17 | 0 | Passed | 42a81f6, present | `make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1 NUM_CORES=7` |
-| cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3` (block stage) |
-| cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | Passed | 88692eb, present | `make pnr UNIT=cgn_spad NUM_CORES=3`, detailed route resumed with `PNR_BLOCK_KEEP=1 NUM_CORES=4` |
-| cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_vpu_lane NUM_CORES=1` |
-| cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
-| cgn_vpu, rest | 56,081 | 96,659.9 | 156 | +161 | +30 | +974 | +22 | | Global route, detailed route ended by the out-of-memory killer | 5b252d9, present | `make pnr UNIT=cgn_vpu PNR_BLOCK_KEEP=1 NUM_CORES=5` |
-| cgn_beam_search (block) | 42,629 | 5,342.9 | 0 | +182 | +49 | +770 | +19 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_beam_search NUM_CORES=5` |
-| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | Passed | 5b252d9, present | `make pnr UNIT=cgn_beam_queue PNR_STAGE=grt NUM_CORES=2`, then `NUM_CORES=5` to finish |
-| cgn_beam, rest | 18,423 at synthesis | 11,245.8 at synthesis | 34 | | | | | | Global route, ended on congestion | 5b252d9, present | `make pnr UNIT=cgn_beam PNR_BLOCK_KEEP=1 NUM_CORES=5` |
-| cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` (block stage) |
-| cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | Passed | f9d1cdd, present | `make pnr UNIT=cgn_sig NUM_CORES=5` |
-| cgn_sig, whole | 51,328 at floorplan | 6,390.8 | 0 | | | | | | Floorplan | 0426c58, present | `make pnr UNIT=cgn_sig PNR_BLOCKS_cgn_sig= PNR_STAGE=floorplan NUM_CORES=1` |
+Between the commit of each row and now the synthesized RTL of that unit changed only in assertions, in comments and in constants that no logic reads, except for the rest of cgn_dma. cgn_trace also had one expression of the logit bank release rewritten with the same terms after 7bf8840, and was not routed again. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The route of cgn_trace on 7bf8840 took 67 minutes and peaked at 22.1 GB in detailed routing, so cgn_trace must be routed alone. The route of cgn_regs on ace9b86 took 23 minutes on one thread and peaked at 2.5 GB in detailed routing. cgn_cmd and cgn_seq were routed in 32 and 38 minutes with peaks of 10.3 and 10.7 GB, and cgn_sig in parts in 62 minutes with a peak of 11.6 GB.
 
-Between each "present" commit and now the synthesized RTL of that unit changed only in assertions, in comments, in constants that no logic reads and in the way cgn_pkg derives the layout configurations, with the same values. cgn_trace also had one expression of the logit bank release rewritten with the same terms after 7bf8840, and was not routed again. Areas include macros except where marked, and the area of cgn_mxu_acc includes 2,715.3 um2 of register files. The route of cgn_trace on 7bf8840 took 67 minutes and peaked at 22.1 GB in detailed routing, so cgn_trace must be routed alone. The route of cgn_regs on ace9b86 took 23 minutes on one thread and peaked at 2.5 GB in detailed routing. cgn_cmd and cgn_seq were routed in 32 and 38 minutes with peaks of 10.3 and 10.7 GB, and cgn_sig in parts in 62 minutes with a peak of 11.6 GB.
+cgn_regs, the blocks of cgn_dma and cgn_spad_win have been judged by the verdict of section 3, and pass. The BC setup figure of cgn_regs is set by a path from rst_ni through logic to `reg_rsp_o[35]`. Its worst recovery ends are `counters_q[241]` (WC) and `counters_q[162]` (BC), and its worst removal end is `sq_size_o[10]` at both corners. The worst paths run from rst_ni through four to six buffers, hold buffers of the flow among them. BC removal ended clock tree synthesis at +31 ps, just above the 30 ps hold margin.
 
-cgn_regs is the only row judged by the verdict of section 3, and it passes. Its BC setup figure is set by a path from rst_ni through logic to `reg_rsp_o[35]`. Its reset figures at 6_final are given in the following table.
-
-| Corner | Recovery (ps) | Worst recovery end | Removal (ps) | Worst removal end |
-|---|---:|---|---:|---|
-| WC | +1,303 | `counters_q[241]` | +82 | `sq_size_o[10]` |
-| BC | +1,511 | `counters_q[162]` | +36 | `sq_size_o[10]` |
-
-The worst paths run from rst_ni through four to six buffers, hold buffers of the flow among them. BC removal ended clock tree synthesis at +31 ps, just above the 30 ps hold margin.
-
-cgn_dma passes in parts. Its blocks were routed side by side in 61 and 28 minutes, and the rest took 67 minutes on seven threads, of which the detailed route took 31 minutes and peaked at 22.5 GB, so the rest of cgn_dma must be routed alone. Its violations fell from 8,100 after the first iteration to 370 after the third and to none in the stubborn-tile iterations. Its routed BC hold ends at +17 ps, inside the 30 ps margin.
+On 42a81f6 cgn_dma passed in parts. Its blocks were routed side by side in 61 and 28 minutes, and the rest took 67 minutes on seven threads, of which the detailed route took 31 minutes and peaked at 22.5 GB, so the rest of cgn_dma must be routed alone. Its violations fell from 8,100 after the first iteration to 370 after the third and to none in the stubborn-tile iterations. Its routed BC hold ends at +17 ps, inside the 30 ps margin.
 
 The blocks of cgn_mxu were routed with the pins of the array stack (section 2), the row in 34 minutes at 4.5 GB and the accumulator group in 22 minutes at 3.5 GB. In the rest the 16 rows stand in one column, and each of the 6,810 nets between rows runs straight from pin to pin over 12.07 um with no buffer. The output credit return, which ran about 800 um from `sum_ready_i` at the accumulator groups to the credit counter `reserved_q` and missed WC setup by 268.6 ps at placement on 42a81f6, is registered beside the groups since 86cbd2a. The rest then meets setup at both corners through global routing, which ends with no overflow at 0.85 percent use, and its worst WC path is +67 ps from `vec_valid_i` to `busy_o`. Hold at BC fails by 65 ps after global routing on a stage of the array's input skew chains (`u_array.g_skew[10].chain_q[3][5]` to `chain_q[4][5]`, nine levels of hold buffers), because the register clock arrives from 928 to 1,231 ps at BC along the 877 um column. Clock tree synthesis and global routing inserted 2,007 and 1,531 hold buffers, and hold repair stopped at -87.6 ps on the reset input of the fourth accumulator group, whose block clock pin is reached at 1,147 ps. The detailed route was ended by the out-of-memory killer at 13.1 GB in its first iteration, beside the detailed route of cgn_beam_queue, and was not started again because the rest fails hold.
 
-cgn_beam_search passed in 106 minutes on five threads. Its detailed route took 72 minutes and peaked at 13.7 GB, with the violations falling from 13,036 after the first iteration to none. cgn_beam_queue was taken to global route on two threads in 27 minutes and then routed on five in 33 minutes, of which the detailed route took 30 minutes at 11.3 GB, and it ends with only +2 ps of WC setup slack, as on 42a81f6. The rest of cgn_beam places its macro columns legally at 41 percent utilization on 289c4b7, and `check_power_grid` on that placement finds every shape of VDD and VSS connected. On a floorplan it reports unconnected instances, because the tie cells that the floorplan inserts are placed only in global placement. On the two routed blocks (5b252d9) it was placed and given its clock tree, and global routing stopped after its 30 overflow iterations with congestion (GRT-0116) in 47 minutes at 1.5 GB. The overflow summed over the congestion report fell from 1,003 after the fifth iteration to 13 at the end, and 185 of the nets the final report lists are `queue_entry` nets between cgn_beam_search and cgn_beam_queue, and the flow's final table gives a total overflow of 148,248 on M4 to M7, most of it on M6. A first run of it was ended by the out-of-memory killer beside the detailed route of the rest of cgn_vpu and resumed from its clock tree.
+At 16 survivors cgn_beam_search passed in 106 minutes on five threads. Its detailed route took 72 minutes and peaked at 13.7 GB, with the violations falling from 13,036 after the first iteration to none. cgn_beam_queue was taken to global route on two threads in 27 minutes and then routed on five in 33 minutes, of which the detailed route took 30 minutes at 11.3 GB, and it ends with only +2 ps of WC setup slack, as on 42a81f6. At 16 survivors the rest of cgn_beam places its macro columns legally at 41 percent utilization on 289c4b7, and `check_power_grid` on that placement finds every shape of VDD and VSS connected. On a floorplan it reports unconnected instances, because the tie cells that the floorplan inserts are placed only in global placement. On the two routed blocks (5b252d9) it was placed and given its clock tree, and global routing stopped after its 30 overflow iterations with congestion (GRT-0116) in 47 minutes at 1.5 GB. The overflow summed over the congestion report fell from 1,003 after the fifth iteration to 13 at the end, and 185 of the nets the final report lists are `queue_entry` nets between cgn_beam_search and cgn_beam_queue, and the flow's final table gives a total overflow of 148,248 on M4 to M7, most of it on M6. A first run of it was ended by the out-of-memory killer beside the detailed route of the rest of cgn_vpu and resumed from its clock tree.
 
 The rest of cgn_vpu on 5b252d9 reached global routing in 41 minutes on one thread, with no overflow at 12.5 percent use, 62,772 nets and 1.88 m of wire, after 11,701 hold buffers at clock tree synthesis, and meets setup and hold at both corners there. Its detailed route on five threads ended its first iteration after 37 minutes with 13,484 violations at a peak of 23.5 GB, and the out-of-memory killer ended it at 24.3 GB in the second iteration, at 9,906 violations, with only small simulations beside it.
 
@@ -179,14 +148,14 @@ The latest runs, on the RTL of 86cbd2a with NUM_CORES=1, JOBS=1 and the 7 GB cap
 
 Release 1.0 is not declared, because not every unit has passed `make pnr`. The open points are listed below.
 
-- The rows of section 4 other than cgn_regs come from reports without recovery, removal, unrouted nets or the stage reached, whose data fields left out every path from rst_ni. They count as passes only once `make syn-report` has judged them.
-- cgn_top has not been laid out as a whole, and cgn_sig, cgn_spad and cgn_dma are the only units in parts that have passed.
+- The rows of the README, section 4.4, without a verdict come from reports without recovery, removal, unrouted nets or the stage reached, whose data fields left out every path from rst_ni. Their results are not kept, so they count as passes only once the units are laid out again.
+- cgn_top has not been laid out as a whole. cgn_sig passed in parts before the verdict, cgn_spad only at the reduced 8 banks, and cgn_beam only in its blocks at the reduced 16 survivors.
 - The rest of cgn_mxu fails hold at BC by 65 ps after global routing on a stage of the array's input skew chains, with 2,007 hold buffers from clock tree synthesis and 1,531 from global routing (86cbd2a). The register clock spans about 300 ps along the column of rows, and a skew chain stage launches about 49 ps after its clock at BC against 11 ps of hold time, 25 ps of uncertainty and the 30 ps margin. On the earlier floorplan (0426c58) the same chains took 9,474 hold buffers at clock tree synthesis.
 - In the rest of cgn_mxu the block clock pin of the fourth accumulator group is reached at 1,147 ps at BC, later than the registers around it, and hold repair stopped at -87.6 ps on its reset input. A clock tree that taps the column at every row, or a shorter column of wider rows, would be needed.
 - The detailed route of the rest of cgn_mxu needs more than 13.1 GB, where the out-of-memory killer ended it beside another route, and has not run alone.
 - The detailed route of the rest of cgn_dma peaked at 22.5 GB of the machine's 23 GB, and its two block clock pins hang without a leaf buffer at about 200 ps slew.
-- The detailed route of the rest of cgn_spad peaked at 20.1 GB, and its routed BC hold ends at +10 ps on `win_cmd_i[16]` to the block pin `u_win/cmd_i[16]`, a path with no logic, inside the 30 ps margin.
-- cgn_beam_queue ends routing with +2 ps of WC setup slack, so any change to it must be timed again. Its detailed route peaked at 11.3 GB.
+- The rest of cgn_spad at 16 banks misses WC setup after global routing, at -81.7 ps on the enable pin of a bank 6 macro when the run was stopped (README, section 5). At 8 banks its detailed route peaked at 20.1 GB, and its routed BC hold ends at +10 ps on `win_cmd_i[16]` to the block pin `u_win/cmd_i[16]`, a path with no logic, inside the 30 ps margin.
+- At 16 survivors cgn_beam_queue ends routing with +2 ps of WC setup slack. At 32 it has 52,412 cells and +251 ps of WC setup slack before placement, and has not been laid out. Its detailed route peaked at 11.3 GB.
 - The detailed route of the rest of cgn_vpu needs more than the machine's 24 GB on five threads. A run on fewer threads, or a floorplan with less empty area (the rest uses 12.5 percent of its routing resources), would be needed.
 - The rest of cgn_vpu has 56,081 cells after global routing, above the 51,529 of cgn_trace, of which 11,701 are hold buffers from clock tree synthesis. On 0426c58 most of its endpoints below the hold margin were zero-logic writes into register files and load-enable loops of flops onto themselves, and the endpoints of 5b252d9 were not sorted again.
 - The global route of the rest of cgn_beam ends in congestion on the `queue_entry` bus from cgn_beam_search to cgn_beam_queue over the blocks, on M4 to M6. Its pins are placed by the flow, and pin constraints that put both ends of the bus on facing edges, as for the rows of cgn_mxu, would be the next step.
