@@ -207,3 +207,24 @@ direct parameter reads of cgn_vpu rely on a register file keeping its read data 
 register-file models do. A shift byte above 63, outside the specified range, is taken modulo 64 by the lanes. The
 idle output of cgn_dma does not count beats waiting in its read buffers, which is harmless only because the clients
 that own them are busy while they wait.
+
+8 Model Load Read Share
+=======================
+
+A read-bound chunk stream measured beside a VERIFY of another slot gave the case in the following table. The share
+rule that fixes it changes the Architecture (section 6) and the Interface Specification (section 2), and it has not
+yet been reviewed by readers who had no part in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 21
+     - Model load reads had the lowest AR priority but kept four 16-beat bursts open whenever no other client had a burst ready. Eight 500-sample chunks of kind 14 at a fixed 50-cycle DRAM latency completed 28.55 % slower (AR order) and 22.22 % slower (reordered across IDs) beside a 512 KiB VERIFY, against at most 10 %, because priority at AR reserves no share of R.
+     - Medium
+     - While another client has a read open or waiting, the load is granted one burst in 256 cycles and ranks above the other clients only after 16 of their grants. On an idle bus it keeps at most two bursts open.
+     - ``slot_swap_reads`` test (+4.97 %, +5.17 % and +3.53 % in its three DRAM orders), ``dma`` unit test (read-bound, AR-bound and idle cases), assertions ``a_load_share``, ``a_load_idle``, ``a_load_turn`` and ``a_load_progress``
