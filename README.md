@@ -111,13 +111,13 @@ are given in the following table.
 | Throughput drop of slot 0 chunks while slot 1 loads and verifies | +0.00 % (2 cycles on 91,186) | <= 10 % | `make test` (`slot_swap`, default build) |
 | The same on a read-bound stream of kind 14 beside a VERIFY of a 512 KiB image, DRAM in AR order / reordered across IDs / newest burst first | +4.97 % / +5.17 % / +3.53 % | <= 10 % each | `make top-run-default_slot_swap_reads` (`slot_swap_reads`) |
 | ACTIVATE write to dispatch of a chunk posted after it | 223 cycles | <= 2,000 | `make test` (`slot_swap`) |
-| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 774 of 806 (96.0 %), missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
-| Margins of the 32 float64 misses in that run | twelve negative and six zero, ten from 3e-16 to 1.4e-8 nats, four of 0.29, 0.30, 0.60 and 0.73 nats | reported | `make test` (`numpy`, `beam_check.py`) |
-| Integer convolutions recomputed by NumPy and compared with the array's sums | 18,534 of 18,534 | all | `make test` (`numpy`, `check_conv.py`) |
-| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,332 of 5,336), 99.7 % branches (1,365 of 1,369) on 28c3572 | 90 %, every cover point | `make coverage` |
+| Float64 prefix beam search giving the same bases, every chunk that reaches a lane | 797 of 844 (94.4 %) on 1685c4f, missed, listed in `KNOWN_FAIL` | >= 98 % | `make test` (`numpy`, `beam_check.py`) |
+| Margins of the 47 float64 misses in that run | fourteen negative and twelve zero, twelve from 1.2e-14 to 1.5e-8 nats, nine from 7.8e-6 to 0.73 nats | reported | `make test` (`numpy`, `beam_check.py`) |
+| Integer convolutions recomputed by NumPy and compared with the array's sums | 18,550 of 18,550 | all | `make test` (`numpy`, `check_conv.py`) |
+| Line and branch coverage of the RTL, exclusions listed in `dv/cov/exclusions.txt` | 99.9 % lines (5,348 of 5,352), 99.7 % branches (1,371 of 1,375) on 1685c4f | 90 %, every cover point | `make coverage` |
 | cgn_dma requests of every client ending at 2^40 and one beat past it, and the request counters of cgn_dma at and one past their bounds, one simulation per case | 24 of 24 cases, each run past a bound reporting its own assertion by name | every case | `make unit-run-dma_bounds` |
 | Mutants killed | 29 of 30 killed, M25 waived as equivalent and proven so by `formal/mutants/m25.sby` | 30, at most two waived | `make mutants` |
-| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (28c3572) | 20.7 min and 145.7 CPU minutes, every check passed, `make test` 102 passed, 0 failed, 1 known failure (`numpy_beam`) | aim of 30 min | `.ci/run` |
+| Full CI run in a clean clone with an empty HOME, 8 cores, nothing else running (1685c4f) | 19.6 min, every check passed, `make test` 104 passed, 0 failed, 1 known failure (`numpy_beam`) | aim of 30 min | `.ci/run` |
 | Peak of the summed resident memory of every process of that run | 8.2 GiB (`ci: peak` line) | below 16 GiB | `.ci/run` |
 
 ### 4.2 Formal
@@ -249,10 +249,12 @@ beside the detailed routes with NUM_CORES=1 and JOBS=1.
 - `perf` and `slot_swap` do not count towards `make coverage`, because the default build is not instrumented for it.
 - At the place-and-route configuration the sequencer testbench does not check that the next depthwise starts within
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
-- The float64 decoder check misses its gate, 774 of 806 (96.0 %) against 98 % (`make numpy` on c74830c, gate still missed in the CI run of 28c3572), and
-  `numpy_beam` stays in `KNOWN_FAIL`. Of the 32 misses, twelve have negative margins (the lane found the likelier
-  prefix), six zero and ten below 1.5e-8 nats. `dv/py/beam_trace.py --classify` finds the lane's bases equal to the
-  search of the specification on every miss, and finds the four misses above 1e-6 nats (0.29 to 0.73 nats) to be
+- The float64 decoder check misses its gate, 797 of 844 (94.4 %) against 98 % in the CI run of 1685c4f, and
+  `numpy_beam` stays in `KNOWN_FAIL`. The 47 misses of 1685c4f have not been classified with
+  `dv/py/beam_trace.py --classify`, and why the population and its misses differ from those of c74830c has not been
+  traced. On c74830c, 774 of 806, of the 32 misses twelve had negative margins (the lane found the likelier
+  prefix), six zero and ten below 1.5e-8 nats. `dv/py/beam_trace.py --classify` found the lane's bases equal to the
+  search of the specification on every miss, and found the four misses above 1e-6 nats (0.29 to 0.73 nats) to be
   orders of equal Q5.16 scores that the Decoder Lanes Specification, section 3.6, fixes, with the float64 search
   separating the members by 9e-16 to 2e-9 nats (Verification Plan, section 2.4). The float64 search resolves such
   ties by its own rounding, so on these chunks the gate measures how ties fall. The gate and its population are kept
@@ -274,7 +276,7 @@ beside the detailed routes with NUM_CORES=1 and JOBS=1.
   specification states them. It does not show that cgn_mtab_check implements those rules, which the `mtab` unit test
   and the `weight_bounds` and `verify_rules` tests check by simulation. The simulation assertion `a_wgt_top` of cgn_dma still flags a tile request
   that ends above 2^40, and `make unit-run-dma_bounds` shows that it fires.
-- A full `.ci/run` of 28c3572 took 20.7 minutes and 145.7 CPU minutes, and one of ffd9421 18.3 minutes and 131.0 CPU minutes on this machine, against 36.0 minutes and
+- A full `.ci/run` of 1685c4f took 19.6 minutes, one of 28c3572 20.7 minutes and 145.7 CPU minutes, and one of ffd9421 18.3 minutes and 131.0 CPU minutes on this machine, against 36.0 minutes and
   250.7 CPU minutes on 42a81f6. Most of the difference came from the vpu and mtab testbench builds, in which
   Verilator copied stimulus functions with fully unrolled loops into every call site (about 120 MB of C++ per build),
   and which are now built with `--unroll-count 4`. Their coverage builds keep the default. The coverage builds and runs
