@@ -250,9 +250,11 @@ beside the detailed routes with NUM_CORES=1 and JOBS=1.
 - At the place-and-route configuration the sequencer testbench does not check that the next depthwise starts within
   the last block, because the reference network fits 64 KiB only on 185-sample chunks of one block per layer.
 - The float64 decoder check misses its gate, 797 of 844 (94.4 %) against 98 % in the CI run of 1685c4f, and
-  `numpy_beam` stays in `KNOWN_FAIL`. The 47 misses of 1685c4f have not been classified with
-  `dv/py/beam_trace.py --classify`, and why the population and its misses differ from those of c74830c has not been
-  traced. On c74830c, 774 of 806, of the 32 misses twelve had negative margins (the lane found the likelier
+  `numpy_beam` stays in `KNOWN_FAIL`. Of its 47 misses, 38 have margins of at most 1.5e-8 nats, fourteen of them
+  negative. `dv/py/beam_trace.py build/dump --classify` on that run's dumps finds eight of the nine above 1e-6 nats to
+  be orders of equal Q5.16 scores, and one (`reg_map`, 0.015 nats) to be Q5.16 rounding that ranks two candidates
+  1.5e-5 nats apart otherwise than float64. Why the population and its misses differ from those of c74830c has not
+  been traced. On c74830c, 774 of 806, of the 32 misses twelve had negative margins (the lane found the likelier
   prefix), six zero and ten below 1.5e-8 nats. `dv/py/beam_trace.py --classify` found the lane's bases equal to the
   search of the specification on every miss, and found the four misses above 1e-6 nats (0.29 to 0.73 nats) to be
   orders of equal Q5.16 scores that the Decoder Lanes Specification, section 3.6, fixes, with the float64 search
