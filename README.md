@@ -162,46 +162,55 @@ following table (`syn/README.md`, section 1).
 
 ### 4.4 Place and route
 
-The units and blocks that `make pnr` has routed at the place-and-route size with the present constraints are given in
-the following table. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace (one lane) were laid out whole, and cgn_sig,
-cgn_spad and cgn_dma in parts, each block first and then the rest around the blocks' abstracts. The other rows are
-blocks of larger units, routed on M2 to M5 (`syn/README.md`). Slack is that of data paths, and the RTL column names
-the commit of main that was routed.
+The units and blocks that `make pnr` has routed are given in the following table. cgn_regs, cgn_cmd, cgn_mtab,
+cgn_seq and cgn_trace (one lane) were laid out whole, and cgn_sig, cgn_spad and cgn_dma in parts, each block first
+and then the rest around the blocks' abstracts. The other rows are blocks of larger units, routed on M2 to M5
+(`syn/README.md`, section 2). Slack is in ps, and the RTL column names the commit of main that was routed.
 
-Every row routes the synthesized RTL of the present commit. Between the commit of each row and now, the RTL of those
-units changed only in assertions, in comments, in the simulation-only hand-off checker of cgn_sig, in the way
-cgn_pkg derives the two layout configurations from CgnPnrCfg, with the same values, and in cgn_trace by one
-expression of the logit bank release, rewritten with the same terms (`(A && S) || (B && S) || (C && S) || D` as
-`((A || B || C) && S) || D`), which was not laid out again. The routes of cgn_cmd, cgn_seq and cgn_sig took 32, 38
-and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB. The detailed routes of cgn_trace, the rest of cgn_spad and the
-rest of cgn_dma peaked at 22.1, 20.1 and 22.5 GB, so each must run alone on a machine of 24 GB. cgn_beam_search took
-106 minutes on five threads with a peak of 13.7 GB (`syn/README.md`, section 4).
+Rows with a verdict were judged by `make pnr`, which fails on a negative setup, hold, recovery or removal slack at
+WC or BC, a DRC violation, an unrouted net or a run short of the final stage (`syn/README.md`, section 3). The other
+rows were routed before that check existed. Their reports gave data-path slack only, left out every path from
+rst_ni, and were read off printed lines, and their results are not kept, so they have not been judged. Every row is
+at the place-and-route configuration except where the Configuration column names a reduced one. Both reduced units
+are above 40,000 cells at the shipped configuration: one lane of cgn_beam at 32 survivors has 51,659 cells in
+cgn_beam_search and 52,412 in cgn_beam_queue at synthesis, and the rest of cgn_spad at 16 banks has 41,156.
 
-| Unit | Cells | Area (um2) | Macros | Setup WC (ps) | Hold WC (ps) | Setup BC (ps) | Hold BC (ps) | DRC | RTL | Make target |
-|------|------:|-----------:|-------:|--------------:|-------------:|--------------:|-------------:|----:|-----|-------------|
-| cgn_regs | 6,642 | 830.6 | 0 | +537 | +70 | +842 | +25 | 0 | 7bf8840 | `make pnr UNIT=cgn_regs NUM_CORES=1` |
-| cgn_cmd | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | 0 | 70783fc | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
-| cgn_mtab | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | 0 | 67be77b | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
-| cgn_seq | 35,056 | 4,633.8 | 0 | +554 | +66 | +936 | +24 | 0 | b9bfaed | `make pnr UNIT=cgn_seq NUM_CORES=4` |
-| cgn_trace, one lane | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | 0 | 7bf8840 | `make pnr UNIT=cgn_trace NUM_CORES=4` |
-| cgn_sig_hist (block) | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
-| cgn_sig, rest | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | 0 | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
-| cgn_mxu_row (block) | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | 0 | 5b252d9 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
-| cgn_mxu_acc (block) | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | 0 | 5b252d9 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=2` |
-| cgn_dma_tile (block) | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | 0 | 42a81f6 | `make pnr-block-cgn_dma_tile UNIT=cgn_dma NUM_CORES=4` |
-| cgn_dma_wr (block) | 10,702 | 1,287.0 | 0 | +885 | +58 | +1,342 | +22 | 0 | 42a81f6 | `make pnr-block-cgn_dma_wr UNIT=cgn_dma NUM_CORES=2` |
-| cgn_dma, rest | 42,665 | 5,175.2 (standard cells) | 23 | +619 | +77 | +786 | +17 | 0 | 42a81f6 | `make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1 NUM_CORES=7` |
-| cgn_beam_search (block) | 42,629 | 5,342.9 | 0 | +182 | +49 | +770 | +19 | 0 | 5b252d9 | `make pnr UNIT=cgn_beam_search NUM_CORES=5` |
-| cgn_beam_queue (block) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | 0 | 5b252d9 | `make pnr UNIT=cgn_beam_queue NUM_CORES=5` |
-| cgn_spad_win (block) | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
-| cgn_spad, rest | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | 0 | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` |
-| cgn_vpu_lane (block) | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | 0 | 5b252d9 | `make pnr UNIT=cgn_vpu_lane NUM_CORES=1` |
-| cgn_vpu_dw_lane (block) | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | 0 | 5b252d9 | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
+| Unit | Configuration | Cells | Area (um2) | Macros | Setup WC | Hold WC | Setup BC | Hold BC | Recovery WC / BC | Removal WC / BC | DRC | Verdict | RTL | Make target |
+|------|---------------|------:|-----------:|-------:|---------:|--------:|---------:|--------:|-----------------:|----------------:|----:|---------|-----|-------------|
+| cgn_regs | place and route | 6,642 | 830.6 | 0 | +537 | +70 | +817 | +25 | +1,303 / +1,511 | +82 / +36 | 0 | pass | ace9b86 | `make pnr UNIT=cgn_regs NUM_CORES=1` |
+| cgn_dma_tile (block) | place and route | 29,493 | 3,978.8 | 0 | +817 | +70 | +1,310 | +28 | +1,576 / +1,655 | +78 / +28 | 0 | pass | ace9b86 | `make pnr UNIT=cgn_dma_tile NUM_CORES=3` |
+| cgn_dma_wr (block) | place and route | 10,702 | 1,287.0 | 0 | +594 | +58 | +779 | +22 | +1,402 / +1,559 | +87 / +34 | 0 | pass | ace9b86 | `make pnr UNIT=cgn_dma_wr NUM_CORES=2` |
+| cgn_dma, rest | place and route | 44,400 | 22,220.3 | 23 | +348 | +49 | +453 | +12 | +955 / +1,316 | +117 / +79 | 0 | pass | 3f6ee13 | `make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1 NUM_CORES=6` |
+| cgn_spad_win (block) | place and route | 14,481 | 1,859.3 | 0 | +820 | +49 | +1,288 | +20 | +1,546 / +1,639 | +95 / +40 | 0 | pass | ace9b86 | `make pnr UNIT=cgn_spad_win NUM_CORES=3` |
+| cgn_cmd | place and route | 30,704 | 4,217.7 | 0 | +209 | +64 | +604 | +27 | not reported | not reported | 0 | not judged | 70783fc | `make pnr UNIT=cgn_cmd NUM_CORES=5` |
+| cgn_mtab | place and route | 23,466 | 7,652.2 | 52 | +172 | +52 | +594 | +21 | not reported | not reported | 0 | not judged | 67be77b | `make pnr UNIT=cgn_mtab NUM_CORES=3` |
+| cgn_seq | place and route | 35,056 | 4,633.8 | 0 | +554 | +66 | +936 | +24 | not reported | not reported | 0 | not judged | b9bfaed | `make pnr UNIT=cgn_seq NUM_CORES=4` |
+| cgn_trace, one lane | place and route | 51,529 | 24,320.3 | 70 | +473 | +84 | +748 | +17 | not reported | not reported | 0 | not judged | 7bf8840 | `make pnr UNIT=cgn_trace NUM_CORES=4` |
+| cgn_sig_hist (block) | place and route | 34,051 | 4,221.5 | 0 | +122 | +74 | +891 | +27 | not reported | not reported | 0 | not judged | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
+| cgn_sig, rest | place and route | 19,404 | 2,582.8 (standard cells) | 1 | +766 | +46 | +1,296 | +19 | not reported | not reported | 0 | not judged | f9d1cdd | `make pnr UNIT=cgn_sig NUM_CORES=5` |
+| cgn_mxu_row (block) | place and route | 13,045 | 1,677.4 | 0 | +736 | +50 | +1,259 | +24 | not reported | not reported | 0 | not judged | 5b252d9 | `make pnr UNIT=cgn_mxu_row NUM_CORES=2` |
+| cgn_mxu_acc (block) | place and route | 5,016 | 3,253.7 | 10 | +962 | +65 | +1,377 | +20 | not reported | not reported | 0 | not judged | 5b252d9 | `make pnr UNIT=cgn_mxu_acc NUM_CORES=2` |
+| cgn_spad, rest | 8 banks of 512 words (reduced) | 33,137 | 3,350.7 (standard cells) | 65 | +297 | +48 | +1,100 | +10 | not reported | not reported | 0 | not judged | 88692eb | `make pnr UNIT=cgn_spad NUM_CORES=3` at that configuration |
+| cgn_beam_search (block) | 16 survivors (reduced) | 42,629 | 5,342.9 | 0 | +182 | +49 | +770 | +19 | not reported | not reported | 0 | not judged | 5b252d9 | `make pnr UNIT=cgn_beam_search NUM_CORES=5` at that configuration |
+| cgn_beam_queue (block) | 16 survivors (reduced) | 29,711 | 3,973.5 | 0 | +2 | +62 | +887 | +26 | not reported | not reported | 0 | not judged | 5b252d9 | `make pnr UNIT=cgn_beam_queue NUM_CORES=5` at that configuration |
+| cgn_vpu_lane (block) | place and route | 4,989 | 614.6 | 0 | +647 | +59 | +892 | +28 | not reported | not reported | 0 | not judged | 5b252d9 | `make pnr UNIT=cgn_vpu_lane NUM_CORES=1` |
+| cgn_vpu_dw_lane (block) | place and route | 7,492 | 930.0 | 0 | +221 | +73 | +1,030 | +28 | not reported | not reported | 0 | not judged | 5b252d9 | `make pnr UNIT=cgn_vpu_dw_lane NUM_CORES=1` |
+
+Between the commit of each row and now, the synthesized RTL of those units changed only in assertions, in comments,
+in the simulation-only hand-off checker of cgn_sig and in cgn_trace by one expression of the logit bank release,
+rewritten with the same terms, which was not laid out again. The blocks of cgn_dma were routed on ace9b86, and only
+the rest of cgn_dma has changed since. cgn_spad_win elaborates the same at 8 and 16 banks. The routes of cgn_cmd,
+cgn_seq and cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB, and the blocks of cgn_dma and
+cgn_spad_win took 48, 30 and 28 minutes with peaks of 9.0, 3.6 and 4.9 GB. The area of the rest of cgn_dma includes its
+macros. The detailed routes of cgn_trace, the rest
+of cgn_spad at 8 banks and the rest of cgn_dma peaked at 22.1, 20.1 and 22.5 GB on earlier runs, so each must run
+alone on a machine of 24 GB.
 
 ### 4.5 Gate level
 
 The gate-level runs of the following table used the netlist of cgn_top_pnr from the flow's own synthesis
-(`syn/README.md`, section 5), on the RTL of 86cbd2a, whose synthesized RTL is that of the present commit. They ran
+(`syn/README.md`, section 5), on the RTL of 86cbd2a. The synthesized RTL has changed since only in the model load read share of cgn_dma, and
+the gate-level runs have not been repeated on it. They ran
 beside the detailed routes with NUM_CORES=1 and JOBS=1.
 
 | Run | Result | Target | RTL | Make target |
@@ -212,14 +221,34 @@ beside the detailed routes with NUM_CORES=1 and JOBS=1.
 
 ## 5 Known issues
 
-- Layout is incomplete, so release 1.0 is not declared. cgn_regs, cgn_cmd, cgn_mtab, cgn_seq and cgn_trace pass
-  whole and cgn_sig, cgn_spad and cgn_dma pass in parts. Every block of cgn_mxu, cgn_beam and cgn_vpu passes, but the
-  rests of these three units do not, and cgn_top has not been laid out as a whole. The rest of cgn_mxu fails hold at
-  BC after global routing, the rest of cgn_vpu meets timing at global routing but its detailed route needs more than
-  the machine's memory, and the global route of the rest of cgn_beam ends in congestion on the `queue_entry` bus
-  between its two blocks (`make pnr UNIT=cgn_beam PNR_BLOCK_KEEP=1 NUM_CORES=5`, `syn/README.md`, sections 4 and 6).
-- cgn_beam_queue passes with only +2 ps of WC setup slack (`make pnr UNIT=cgn_beam_queue NUM_CORES=5`). The detailed
-  routes of cgn_trace, cgn_spad, cgn_dma and the rest of cgn_vpu each need the machine alone.
+- Layout is incomplete, so release 1.0 is not declared. cgn_regs, cgn_dma in parts and the block cgn_spad_win pass
+  the verdict of `make pnr`. cgn_cmd, cgn_mtab, cgn_seq and cgn_trace were routed whole and cgn_sig
+  in parts before that verdict existed, with no recovery or removal figure, and must be laid out again to be judged.
+  The rests of cgn_mxu, cgn_vpu and cgn_beam do not pass, and cgn_top has not been laid out as a whole. The rest of
+  cgn_mxu fails hold at BC after global routing, the rest of cgn_vpu meets timing at global routing but its detailed
+  route needs more than the machine's memory, and the global route of the rest of cgn_beam at 16 survivors ends in
+  congestion on the `queue_entry` bus between its two blocks (`make pnr UNIT=cgn_beam PNR_BLOCK_KEEP=1 NUM_CORES=5`,
+  `syn/README.md`, sections 4 and 6).
+- The rest of cgn_dma passes on the RTL of its model load share rule only with 8,647 hold buffers at clock tree
+  synthesis, above the stock limit of 20 percent of its instances, which syn/config.mk raises to 35 percent for it.
+  Its run took 49 minutes on six threads and peaked at 22.6 GB in detailed routing, so it must run alone, and its
+  routed BC hold ends at +12 ps, inside the 30 ps margin (`make pnr UNIT=cgn_dma PNR_BLOCK_KEEP=1
+  NUM_CORES=6`).
+- The rest of cgn_spad at the shipped 16 banks misses WC setup. Its first layout at that configuration on ace9b86
+  (41,156 cells at synthesis) met timing at clock tree synthesis (+574 ps WC setup, +18 ps BC hold, recovery +1,116
+  and +1,359 ps, removal +115 and +70 ps), but global routing left -168 ps on the write data, address and enable pins of the
+  bank 5 and 6 macros, and timing repair had reached -81.7 ps on the enable pin of a bank 6 macro when the run was
+  stopped to free the machine for cgn_dma (`make pnr UNIT=cgn_spad PNR_BLOCK_KEEP=1 NUM_CORES=4`). Only the
+  reduced layout at 8 banks has routed timing, and the macro columns of the 16-bank floorplan would be the next
+  step.
+- cgn_beam has routed timing only at the reduced 16 survivors. At the shipped 32, cgn_beam_queue is 52,412 cells
+  with +251 ps of WC setup slack before placement (`make pnr UNIT=cgn_beam_queue PNR_STAGE=synth NUM_CORES=1`), and
+  cgn_beam_search 51,659 cells. Neither has been laid out at 32, because the cgn_dma and cgn_spad runs took the machine
+  for the time these routes need. At 16 survivors cgn_beam_queue passes with only
+  +2 ps of WC setup slack, and its compare-and-shift logic grows with its depth.
+- The detailed routes of cgn_trace, cgn_spad, cgn_dma and the rest of cgn_vpu each need the machine alone.
+- `make gate-netlist`, `make gate-smoke` and `make gate-xcheck` last ran on 86cbd2a, before the model load read share
+  of cgn_dma, and have not been repeated on the present RTL.
 - The rest of cgn_mxu fails hold at BC by 65 ps after global routing on 86cbd2a, on a stage of the array's input skew
   chains, with 3,538 hold buffers inserted (`make pnr UNIT=cgn_mxu PNR_BLOCK_KEEP=1 NUM_CORES=2`). On the stacked
   floorplan its register clock spans about 300 ps along the 877 um column of rows, and hold repair stopped at
@@ -270,6 +299,9 @@ beside the detailed routes with NUM_CORES=1 and JOBS=1.
 - These cover points read internal names of cgn_vpu and cgn_vpu_lane (`shifted`, `k3`, `tag_q`, and for the
   residual add `relu_i`, `table_en_i`, `table_word_i`, `residual_i` and `res_i`), so a rename breaks the coverage
   build.
+- On an idle bus the model load keeps at most two bursts open, so a LOAD and VERIFY take longer than with four: 222,760
+  cycles against 104,860 in `slot_swap` (`make top-run-default_slot_swap`). Beside chunk reads the load takes one
+  burst in 256 cycles, so a 512 KiB VERIFY beside a stream that keeps reads open takes up to about 262,000 cycles.
 - `make synth-cgn_beam` on the new log-softmax gives 122,670 cells and +358 ps of WC setup slack (+512 before).
 - The unit testbenches were written by the units' designers. The top-level testbench, the model and the NumPy checks
   were written from the specifications, and the model's decoder and VERIFY rules were read against them again.

@@ -136,7 +136,7 @@ The gate-level runs take the netlist of cgn_top_pnr at the place-and-route confi
 
 Verilator uses the flip-flops of dv/gate/cgn_gate_flops.v, because it does not evaluate the UDP tables of the PDK sequential models. Each simulator build and run is capped at `GATE_MEM_LIMIT` of address space (7,000,000 KB by default) and each step at `GATE_TIMEOUT` (5,400 s by default). A target fails on a missing tool, netlist, cell model, Liberty or testbench file, on a crash or time-out, and when the testbench reports a failure or no pass.
 
-The latest runs, on the RTL of 86cbd2a with NUM_CORES=1, JOBS=1 and the 7 GB cap beside the detailed routes of other units, gave the figures in the table below. The synthesized RTL has not changed since. The unit libraries of `make gate-smoke` were partly built by an earlier run on the same netlist that was stopped for memory, so its time is not that of a clean run.
+The latest runs, on the RTL of 86cbd2a with NUM_CORES=1, JOBS=1 and the 7 GB cap beside the detailed routes of other units, gave the figures in the table below. The synthesized RTL has changed since in the model load read share of cgn_dma, and these runs have not been repeated on it. The unit libraries of `make gate-smoke` were partly built by an earlier run on the same netlist that was stopped for memory, so its time is not that of a clean run.
 
 | Target | Result | Time | Peak memory | RTL |
 |---|---|---:|---:|---|
