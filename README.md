@@ -203,8 +203,8 @@ the rest of cgn_dma has changed since. cgn_spad_win elaborates the same at 8 and
 cgn_seq and cgn_sig took 32, 38 and 62 minutes with peaks of 10.3, 10.7 and 11.6 GB, and the blocks of cgn_dma and
 cgn_spad_win took 48, 30 and 28 minutes with peaks of 9.0, 3.6 and 4.9 GB. The area of the rest of cgn_dma includes its
 macros. The detailed routes of cgn_trace, the rest
-of cgn_spad at 8 banks and the rest of cgn_dma peaked at 22.1, 20.1 and 22.5 GB on earlier runs, so each must run
-alone on a machine of 24 GB.
+of cgn_spad at 8 banks and the rest of cgn_dma peaked at 22.1, 20.1 and 22.6 GB, so each must run alone on a
+machine of 24 GB.
 
 ### 4.5 Gate level
 
