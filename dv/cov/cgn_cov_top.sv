@@ -30,10 +30,6 @@ module cgn_cov_top
 );
 
   localparam logic [11:0] SlotCmdOffset = 12'h070;
-  localparam logic [2:0] CmdLoad = 3'd1;
-  localparam logic [2:0] CmdVerify = 3'd2;
-  localparam logic [2:0] CmdErase = 3'd5;
-  localparam logic [3:0] LoadId = 4'd4;
 
   // ---------------------------------------------------------------------------
   // Model load reads after the answer of an aborting ERASE
@@ -50,8 +46,8 @@ module cgn_cov_top
   assign slot_cmd_write = reg_write_fire && reg_write_addr == SlotCmdOffset &&
       reg_write_strb == 4'hF;
   assign load_cmd_write = slot_cmd_write &&
-      (reg_write_code == CmdLoad || reg_write_code == CmdVerify);
-  assign load_ar_fire = ar_fire && ar_id == LoadId;
+      (reg_write_code == SlotCmdLoad || reg_write_code == SlotCmdVerify);
+  assign load_ar_fire = ar_fire && ar_id == AxiIdLoad;
 
   // The running LOAD or VERIFY is the last one written while none ran. One written during a run
   // leaves the slot unknown, because it is BUSY unless the run ends in that very cycle.
@@ -63,7 +59,7 @@ module cgn_cov_top
       abort_watch_q <= 1'b0;
       abort_reads_q <= '0;
     end else begin
-      erase_q <= slot_cmd_write && reg_write_code == CmdErase && run_known_q && load_busy &&
+      erase_q <= slot_cmd_write && reg_write_code == SlotCmdErase && run_known_q && load_busy &&
           reg_write_slot == run_slot_q;
       if (load_cmd_write) begin
         run_known_q <= !load_busy;
